@@ -1,0 +1,343 @@
+===========================
+Allalin-CTC unit interfaces
+===========================
+
+1. Hierarchy
+============
+
+alc_top instances one alc_csr, one alc_jobq, one alc_dma and NUM_CORES
+alc_slice wrappers. Each alc_slice contains alc_derm, alc_core, alc_enc_acc,
+alc_enc and alc_out. alc_core contains alc_siso and one alc_perm. alc_siso
+contains three alc_acs (forward, acquisition, backward) and alc_ext. alc_enc
+contains its own alc_perm.
+
+.. code-block:: text
+
+   alc_top
+   |-- alc_rst_sync
+   |-- alc_csr ------------ AXI4-Lite subordinate, profile RAM
+   |-- alc_jobq ----------- rings, validation, dispatch, records
+   |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
+   `-- alc_slice [c]
+       |-- alc_derm ------- LLR fetch and unpack into the LOADING half
+       |-- alc_core ------- halves, input, extrinsic and decision RAMs
+       |   |-- alc_perm
+       |   `-- alc_siso --- window schedule, window, boundary and head RAMs
+       |       |-- alc_acs x 3
+       |       `-- alc_ext
+       |-- alc_enc_acc ---- pass 1 accumulators fed by decision writes
+       |-- alc_enc -------- pass 2, punctured or mother-rate bits, errors
+       |   `-- alc_perm
+       `-- alc_out -------- packing, CRC, output writes, record
+
+Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_ram_1rw,
+alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
+alc_ram_1rw or alc_ram_1r1w instance.
+
+Every port below uses the types of alc_pkg. A valid/ready pair transfers when
+both are high, and valid, once high, stays high with stable payload until the
+transfer.
+
+2. Memory client ports of alc_dma
+=================================
+
+Client 0 is alc_jobq and client ``1 + c`` is slice ``c``. The client index is
+the AXI ID. Each client has one read port and one write port.
+
+.. list-table:: Read client port (per client)
+   :header-rows: 1
+
+   * - signal
+     - dir at client
+     - meaning
+   * - rd_req_valid_o, rd_req_ready_i
+     - out, in
+     - request handshake
+   * - rd_req_o (alc_mem_req_t)
+     - out
+     - 16-byte aligned address and AXI length (beats minus 1), never crossing 4 KB
+   * - rd_valid_i, rd_ready_o
+     - in, out
+     - data beat handshake
+   * - rd_beat_i (alc_rd_beat_t)
+     - in
+     - data, last beat of the burst, error (response other than OKAY)
+
+Beats return to a client in its own request order. A client that holds
+rd_ready_o low stalls only itself.
+
+.. list-table:: Write client port (per client)
+   :header-rows: 1
+
+   * - signal
+     - dir at client
+     - meaning
+   * - wr_req_valid_o, wr_req_ready_i
+     - out, in
+     - burst request handshake
+   * - wr_req_o (alc_mem_req_t)
+     - out
+     - 16-byte aligned address and AXI length, never crossing 4 KB
+   * - wr_valid_o, wr_ready_i
+     - out, in
+     - data beat handshake, beats of requests in request order
+   * - wr_beat_o (alc_wr_beat_t)
+     - out
+     - data and last; every byte strobe is set
+   * - wr_rsp_valid_i, wr_rsp_err_i
+     - in, in
+     - one response per burst, in request order, error for any response other than OKAY
+
+A client raises wr_req_valid_o only when every beat of that burst is ready in
+its own buffer, and once its first beat has been accepted it presents the
+rest without a gap. A client therefore never holds a shared resource while it
+waits for data, which keeps 16 cores from deadlocking on the eight write
+slots.
+
+3. alc_csr and alc_jobq
+=======================
+
+.. list-table:: alc_csr towards alc_jobq
+   :header-rows: 1
+
+   * - signal
+     - dir at csr
+     - meaning
+   * - ring_cfg_o[4] (alc_ring_cfg_t)
+     - out
+     - base, log2 size, producer index, enable, abort request (held until abort done)
+   * - ring_stat_i[4] (alc_ring_stat_t)
+     - in
+     - consumer index, active, halted, abort busy
+   * - cring_cfg_o (alc_cring_cfg_t)
+     - out
+     - completion ring base, log2 size, consumer index, enable
+   * - cring_prod_i[16]
+     - in
+     - completion ring producer index
+   * - prof_rd_valid_i, prof_rd_ready_o, prof_rd_addr_i[10]
+     - in, out, in
+     - profile word read request, address {profile, word offset / 4}
+   * - prof_rd_data_valid_o, prof_rd_data_o[32]
+     - out, out
+     - read data, in request order, one word per request
+   * - prof_enabled_o[8]
+     - out
+     - profile enable bits
+   * - prof_take_i, prof_take_idx_i[3]
+     - in, in
+     - take one reference on a profile
+   * - prof_drop_i, prof_drop_idx_i[3]
+     - in, in
+     - drop one reference
+   * - wdog_limit_o[32]
+     - out
+     - watchdog limit in cycles, 0 disables
+   * - irq_event_i (alc_irq_event_t)
+     - in
+     - one-cycle event pulses into IRQ_STATUS
+   * - err_event_i (alc_err_event_t)
+     - in
+     - error record events for the first-error capture
+   * - cwerr_clear_o
+     - out
+     - software cleared the completion-write error, retry the record
+   * - core_busy_i[NUM_CORES]
+     - in
+     - a core holds at least one job
+
+alc_jobq takes a reference in the same cycle it sees the profile enabled,
+before it reads any table word, and drops it when the profile's words have
+been copied into the job's own context (or the descriptor is rejected).
+A take and a disable in the same cycle leave the profile disabled with the
+reference held.
+
+4. alc_jobq and alc_slice
+=========================
+
+.. list-table:: alc_slice towards alc_jobq
+   :header-rows: 1
+
+   * - signal
+     - dir at slice
+     - meaning
+   * - disp_valid_i, disp_ready_o
+     - in, out
+     - dispatch handshake; ready while the core has a FREE half
+   * - disp_ctx_i (alc_job_ctx_t)
+     - in
+     - the job's context, copied into the half
+   * - idle_o
+     - out
+     - both halves FREE
+   * - busy_o
+     - out
+     - any half not FREE
+   * - rec_valid_o, rec_ready_i, rec_o (alc_record_t)
+     - out, in, out
+     - completion record handed to alc_jobq
+   * - abort_ring_i[4]
+     - in
+     - abort every job of that ring, level until the ring's abort is done
+   * - wdog_limit_i[32]
+     - in
+     - watchdog limit, 0 disables
+
+5. alc_core
+===========
+
+5.1 Loading (towards alc_derm)
+------------------------------
+
+.. list-table:: alc_core load port
+   :header-rows: 1
+
+   * - signal
+     - dir at core
+     - meaning
+   * - load_valid_o, load_ready_i, load_ctx_o
+     - out, in, out
+     - a half entered LOADING; derm takes its context
+   * - load_we_i, load_addr_i (alc_index_t)
+     - in
+     - write couple k of the LOADING half
+   * - load_sys_i (alc_sys_word_t), load_par2_i (alc_par2_word_t)
+     - in
+     - A, B, Y1, W1 of natural couple k and Y2, W2 of interleaved couple k
+   * - load_done_i, load_status_i (alc_status_e)
+     - in
+     - all couples written (OK), or LLR_READ_ERR, or ABORTED
+
+5.2 Decision writes (towards alc_enc_acc)
+-----------------------------------------
+
+.. list-table:: alc_core decision-write port
+   :header-rows: 1
+
+   * - signal
+     - dir at core
+     - meaning
+   * - hi_start_o, hi_dec2_o
+     - out
+     - a half-iteration starts, and its decoder
+   * - hi_end_o, hi_last_o
+     - out
+     - a half-iteration has written everything; it was the job's last
+   * - dw_valid_o, dw_bits_o[2]
+     - out
+     - a decision write, couple {A, B} in natural orientation
+   * - dw_swap_o, dw_nat_res_o[3], dw_ord_res_o[3]
+     - out
+     - swap(j), k mod p, and (decoder 2) j mod p
+   * - dec_ctx_o (alc_job_ctx_t)
+     - out
+     - context of the DECODING half
+
+5.3 Draining (towards alc_enc and alc_out)
+------------------------------------------
+
+.. list-table:: alc_core drain port
+   :header-rows: 1
+
+   * - signal
+     - dir at core
+     - meaning
+   * - drain_valid_o, drain_ready_i
+     - out, in
+     - the oldest DECODED half is offered; taking it makes it DRAINING
+   * - drain_ctx_o (alc_job_ctx_t)
+     - out
+     - its context
+   * - drain_status_o (alc_status_e), drain_half_iters_o[6], drain_last_dec2_o
+     - out
+     - OK, NOT_CONVERGED, LLR_READ_ERR or ABORTED; half-iterations run; last one was decoder 2
+   * - drain_rd_i, drain_nat_addr_i, drain_int_addr_i
+     - in
+     - read couple k and couple pi(j) of the DRAINING half
+   * - drain_nat_dec_o[2], drain_int_dec_o[2], drain_sys_o, drain_par2_o
+     - out
+     - two cycles after drain_rd_i: decisions at both addresses, input words at k
+   * - drain_done_i
+     - in
+     - the record has been handed over; the half becomes FREE
+
+5.4 Monitor outputs
+-------------------
+
+alc_core drives these for the testbench's bound monitor. Nothing in the
+design reads them.
+
+.. list-table:: alc_core monitor outputs
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - mon_ext_we_o, mon_ext_addr_o, mon_ext_data_o[24]
+     - an extrinsic RAM write, address and word as written
+   * - mon_dec_we_o, mon_dec_addr_o, mon_dec_bits_o[2]
+     - a decision write at natural address
+   * - mon_half_iter_o[6], mon_tag_o[32]
+     - half-iteration (from 1) and descriptor tag of those writes
+
+6. alc_siso and alc_core
+========================
+
+.. list-table:: alc_siso ports
+   :header-rows: 1
+
+   * - signal
+     - dir at siso
+     - meaning
+   * - hi_start_i, hi_cfg_i (alc_hi_cfg_t)
+     - in
+     - start a half-iteration
+   * - hi_done_o
+     - out
+     - its last result has been emitted
+   * - in_valid_i, in_ready_o
+     - in, out
+     - step input handshake
+   * - in_step_i (alc_step_in_t), in_meta_i (alc_step_meta_t)
+     - in
+     - step inputs in the decoder's orientation, and where its results go
+   * - out_valid_o, out_ready_i, out_o (alc_step_out_t)
+     - out, in, out
+     - one result per step of the main pass
+
+For each half-iteration alc_core feeds, in order, the ``Lp`` forward
+prologue steps (first half-iteration of the decoder only, positions
+``(m - Lp) mod N``) and then the ``N`` main-pass steps. alc_siso keeps the
+boundary RAM and both carry registers per decoder across the half-iterations
+of one job, and treats them as zero where ``first`` is set. Results of a
+window come out in descending position order, windows in ascending order.
+The first half-iteration of decoder 1 carries LA = LB = LC = 0.
+
+7. alc_perm
+===========
+
+.. list-table:: alc_perm ports
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - start_i, start_pos_i, cfg_i (alc_perm_cfg_t), n_i, swap_en_i, period_i
+     - in
+     - load the generator at position ``start_pos_i``
+   * - step_i
+     - in
+     - advance one position, wrapping from N-1 to 0
+   * - valid_o
+     - out
+     - outputs are valid (after the start-up reduction)
+   * - pos_o, addr_o, swap_o
+     - out
+     - j, pi(j), swap(j)
+   * - pos_res_o, addr_res_o
+     - out
+     - j mod p and pi(j) mod p
+
+It keeps ``b = P0 j mod N`` with one conditional subtract per step and adds
+the Q term with a second, so the loop has two 11-bit adds and no multiplier.
+Its start value for an arbitrary position is formed by a shift-and-subtract
+reduction before valid_o rises.
