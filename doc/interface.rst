@@ -1,0 +1,860 @@
+=======================================
+Allalin-CTC interface specification
+=======================================
+
+1. Design
+=========
+
+Allalin-CTC decodes duo-binary circular turbo codes on NUM_CORES identical
+decoder cores. Software describes each burst in a 64-byte descriptor placed
+in one of four descriptor rings in memory. The block fetches descriptors,
+validates them against one of eight code profiles held in its registers,
+dispatches each valid job to a core, reads the job's LLRs, decodes, writes the
+decisions and optionally the re-encoded codeword, and writes a 16-byte
+completion record into the completion ring. Every value that a core computes
+is defined in the decoder specification (decoder.rst).
+
+All logic runs on one clock and one reset. Memory is reached through one
+AXI4 manager port and registers through one AXI4-Lite subordinate port.
+
+2. Parameters
+=============
+
+The build parameters of alc_top are listed below.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - default
+     - meaning
+   * - NUM_CORES
+     - 1 to 16
+     - 16
+     - decoder cores
+   * - MAX_COUPLES
+     - 512 to 2048
+     - 2048
+     - largest N a core accepts, sizes the core RAMs
+   * - ADDR_WIDTH
+     - 32 to 48
+     - 40
+     - AXI4 address width
+
+3. Ports
+========
+
+3.1 Clock, reset and interrupt
+------------------------------
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk_i
+     - in
+     - 1
+     - clock, 533 MHz
+   * - rst_ni
+     - in
+     - 1
+     - asynchronous reset, active low, released through a two-stage synchronizer
+   * - irq_o
+     - out
+     - 1
+     - level interrupt, high while any enabled IRQ_STATUS bit is set
+
+3.2 AXI4-Lite subordinate
+-------------------------
+
+The register port has 32-bit data and a 16-bit byte address. AWPROT and
+ARPROT are ignored, and address bits 1:0 are ignored. WSTRB selects the bytes
+written. The write address and write data may arrive in either order.
+
+.. list-table:: AXI4-Lite subordinate
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - s_axil_awvalid_i, s_axil_awready_o
+     - in, out
+     - 1, 1
+   * - s_axil_awaddr_i, s_axil_awprot_i
+     - in
+     - 16, 3
+   * - s_axil_wvalid_i, s_axil_wready_o
+     - in, out
+     - 1, 1
+   * - s_axil_wdata_i, s_axil_wstrb_i
+     - in
+     - 32, 4
+   * - s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o
+     - out, in, out
+     - 1, 1, 2
+   * - s_axil_arvalid_i, s_axil_arready_o
+     - in, out
+     - 1, 1
+   * - s_axil_araddr_i, s_axil_arprot_i
+     - in
+     - 16, 3
+   * - s_axil_rvalid_o, s_axil_rready_i
+     - out, in
+     - 1, 1
+   * - s_axil_rdata_o, s_axil_rresp_o
+     - out
+     - 32, 2
+
+A response is OKAY or SLVERR. SLVERR is returned for an unmapped address, a
+write to a read-only register, and the refused writes named in section 5.
+
+3.3 AXI4 manager
+----------------
+
+The memory port has 128-bit data and a 5-bit ID. The ID is the client that
+issued the burst: 0 for the job queue (descriptors and records) and ``1 + c``
+for core ``c`` (LLR reads and output writes). Every burst is INCR with
+16-byte beats (AxSIZE = 4), 1 to 16 beats long, and never crosses a 4 KB
+boundary. AxCACHE is 4'b0011 and AxPROT is 3'b000. Every write strobe is set.
+At most 16 read bursts and 8 write bursts are outstanding. RREADY and BREADY
+stay high out of reset.
+
+.. list-table:: AXI4 manager
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - m_axi_awvalid_o, m_axi_awready_i
+     - out, in
+     - 1, 1
+   * - m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o
+     - out
+     - 5, ADDR_WIDTH, 8
+   * - m_axi_awsize_o, m_axi_awburst_o, m_axi_awcache_o, m_axi_awprot_o
+     - out
+     - 3, 2, 4, 3
+   * - m_axi_wvalid_o, m_axi_wready_i
+     - out, in
+     - 1, 1
+   * - m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o
+     - out
+     - 128, 16, 1
+   * - m_axi_bvalid_i, m_axi_bready_o
+     - in, out
+     - 1, 1
+   * - m_axi_bid_i, m_axi_bresp_i
+     - in
+     - 5, 2
+   * - m_axi_arvalid_o, m_axi_arready_i
+     - out, in
+     - 1, 1
+   * - m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o
+     - out
+     - 5, ADDR_WIDTH, 8
+   * - m_axi_arsize_o, m_axi_arburst_o, m_axi_arcache_o, m_axi_arprot_o
+     - out
+     - 3, 2, 4, 3
+   * - m_axi_rvalid_i, m_axi_rready_o
+     - in, out
+     - 1, 1
+   * - m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i
+     - in
+     - 5, 128, 2, 1
+
+Read data of different IDs may return in any order. Any response other than
+OKAY is an error for the transfer that carries it.
+
+4. Reset
+========
+
+Asserting rst_ni resets every register to the value in section 5, disables
+every ring and profile, and abandons every job without a record. The profile
+tables are RAM and keep no defined value through reset, so software writes
+every table word of a profile before enabling it. While rst_ni is low, and
+for two clock cycles after it rises, every ready and valid output of both bus
+ports is low. A request presented in the first cycle after rst_ni rises is
+held by the requester and accepted once the synchronized reset has ended. The
+AXI4 subordinate must be reset together with the block, because transfers in
+flight are abandoned.
+
+5. Registers
+============
+
+5.1 Map
+-------
+
+The register map below gives byte offsets on the AXI4-Lite port. Unlisted
+offsets return SLVERR.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+   * - 0x0000
+     - ID
+     - RO
+     - 0x414C4331
+   * - 0x0004
+     - CONFIG
+     - RO
+     - build
+   * - 0x0008
+     - CTRL
+     - RW
+     - 0
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0
+   * - 0x0010
+     - IRQ_ENABLE
+     - RW
+     - 0
+   * - 0x0014
+     - IRQ_STATUS
+     - W1C
+     - 0
+   * - 0x0018
+     - ERR_STATUS
+     - W1C
+     - 0
+   * - 0x001C
+     - ERR_INFO
+     - RO
+     - 0
+   * - 0x0020
+     - ERR_TAG
+     - RO
+     - 0
+   * - 0x0024
+     - WDOG_LIMIT
+     - RW
+     - 0
+   * - 0x0028
+     - CWERR_SLOT
+     - RO, bit 31 W1C
+     - 0
+   * - 0x002C
+     - CWERR_TAG
+     - RO
+     - 0
+   * - 0x0030
+     - CORE_BUSY
+     - RO
+     - 0
+   * - 0x0100 + 0x20 r
+     - descriptor ring r (r = 0 to 3), section 5.3
+     -
+     -
+   * - 0x0180
+     - completion ring, section 5.4
+     -
+     -
+   * - 0x1000 + 0x200 p
+     - profile p (p = 0 to 7), section 5.5
+     -
+     -
+
+5.2 Global registers
+--------------------
+
+The fields of the global registers are as follows.
+
+.. list-table:: Global register fields
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - meaning
+   * - CONFIG
+     - 7:0
+     - NUM_CORES
+     - build parameter
+   * - CONFIG
+     - 19:8
+     - MAX_COUPLES
+     - build parameter
+   * - CONFIG
+     - 27:20
+     - ADDR_WIDTH
+     - build parameter
+   * - CTRL
+     - 0
+     - DISPATCH_HOLD
+     - while set, validated jobs wait and no job is dispatched
+   * - STATUS
+     - 0
+     - RINGS_ACTIVE
+     - some descriptor ring is enabled and not halted
+   * - STATUS
+     - 1
+     - CORES_BUSY
+     - some core holds a job
+   * - STATUS
+     - 2
+     - CWERR
+     - a completion-record write error is pending
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 0
+     - RECORD
+     - a completion record was written and the producer index advanced
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 1
+     - JOB_ERR
+     - a record with a status of 0x10 or above was written
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 2
+     - RING_HALT
+     - a descriptor read error halted a ring
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 3
+     - CWRITE_ERR
+     - a completion-record write failed
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 7:4
+     - ABORT_DONE
+     - the abort of ring 0 to 3 has finished
+   * - ERR_STATUS
+     - 0
+     - VALID
+     - an error record was captured; writing 1 clears VALID and OVERFLOW
+   * - ERR_STATUS
+     - 1
+     - OVERFLOW
+     - another error record was written while VALID was set
+   * - ERR_STATUS
+     - 15:8
+     - CODE
+     - status of the captured record
+   * - ERR_INFO
+     - 15:0
+     - SLOT
+     - descriptor slot of the captured record
+   * - ERR_INFO
+     - 17:16
+     - RING
+     - ring of the captured record
+   * - ERR_TAG
+     - 31:0
+     - TAG
+     - tag of the captured record
+   * - WDOG_LIMIT
+     - 31:0
+     - LIMIT
+     - watchdog limit in cycles, 0 disables the watchdog
+   * - CWERR_SLOT
+     - 15:0
+     - SLOT
+     - completion-ring slot whose write failed
+   * - CWERR_SLOT
+     - 31
+     - PENDING
+     - set on the failure; writing 1 clears it and retries the record
+   * - CWERR_TAG
+     - 31:0
+     - TAG
+     - tag of the record whose write failed
+   * - CORE_BUSY
+     - 15:0
+     - BUSY
+     - bit c is set while core c holds a job
+
+The first error capture takes the first record with a status of 0x10 or
+above. NOT_CONVERGED is not an error.
+
+5.3 Descriptor rings
+--------------------
+
+Each descriptor ring has the registers below, at the ring's base offset.
+
+.. list-table:: Descriptor ring registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - bits and meaning
+   * - 0x00
+     - BASE_LO
+     - RW
+     - 31:6 base address bits 31:6, bits 5:0 read as zero
+   * - 0x04
+     - BASE_HI
+     - RW
+     - 15:0 base address bits 47:32
+   * - 0x08
+     - SIZE
+     - RW
+     - 3:0 log2 of the number of entries, 1 to 15
+   * - 0x0C
+     - PROD
+     - RW
+     - 15:0 producer index (doorbell)
+   * - 0x10
+     - CONS
+     - RO
+     - 15:0 consumer index
+   * - 0x14
+     - CTRL
+     - RW
+     - 0 ENABLE, 1 ABORT (write 1 to request, reads 1 until done)
+   * - 0x18
+     - STATUS
+     - RO
+     - 0 ACTIVE, 1 HALTED, 2 ABORT_BUSY, 3 READS_PENDING
+
+Descriptor ``i`` of a ring is at ``BASE + 64 i``. Software writes descriptors,
+then writes PROD with the index after the last one. The ring is empty when
+CONS equals PROD, and software keeps at most ``2^SIZE - 1`` descriptors in
+it. Indices count modulo ``2^SIZE``.
+
+Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or has descriptor
+reads outstanding returns SLVERR and changes nothing. An accepted write to
+SIZE sets PROD and CONS to 0. A ring with SIZE 0 fetches nothing.
+
+An enabled ring that is not halted or aborting fetches the descriptors from
+CONS up to PROD. CONS advances past a descriptor when its data returns, in
+ring order, and every descriptor that CONS passes gets exactly one completion
+record. Disabling a ring stops further fetches and clears HALTED. Descriptor
+data that returns after the ring was disabled, halted or set aborting is
+dropped and does not advance CONS.
+
+Ring 0 has the highest priority. Fetch and dispatch prefer a lower ring
+whenever it has work.
+
+5.4 Completion ring
+-------------------
+
+The completion ring has the registers below, at offset 0x0180.
+
+.. list-table:: Completion ring registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - bits and meaning
+   * - 0x00
+     - BASE_LO
+     - RW
+     - 31:4 base address bits 31:4, bits 3:0 read as zero
+   * - 0x04
+     - BASE_HI
+     - RW
+     - 15:0 base address bits 47:32
+   * - 0x08
+     - SIZE
+     - RW
+     - 3:0 log2 of the number of entries, 1 to 15
+   * - 0x0C
+     - PROD
+     - RO
+     - 15:0 producer index
+   * - 0x10
+     - CONS
+     - RW
+     - 15:0 consumer index, written by software after reading records
+   * - 0x14
+     - CTRL
+     - RW
+     - 0 ENABLE
+   * - 0x18
+     - STATUS
+     - RO
+     - 0 FULL
+
+Record ``i`` is at ``BASE + 16 i``. The ring is full when PROD + 1 equals
+CONS modulo ``2^SIZE``. Records are written only while the ring is enabled
+and not full, and otherwise wait in order. The block writes the record at
+PROD, waits for its write response, then advances PROD and sets
+IRQ_STATUS.RECORD. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled
+returns SLVERR and changes nothing, and an accepted write to SIZE sets PROD
+and CONS to 0.
+
+5.5 Profiles
+------------
+
+A profile holds one code. Its registers sit at ``0x1000 + 0x200 p``.
+
+.. list-table:: Profile registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits and meaning
+   * - 0x000
+     - CTRL
+     - 0 ENABLE (RW at any time)
+   * - 0x004
+     - STATUS
+     - RO: 0 ENABLED, 1 LOCKED (enabled or referenced), 15:8 REFS (references held)
+   * - 0x008
+     - CODE
+     - 2:0 FB_TAPS, 7:4 Y_TAPS, 11:8 W_TAPS, 14:12 PERIOD, 16 SWAP_EN, 17 WINDOW64, 30:24 PROLOGUE
+   * - 0x00C
+     - P0
+     - 10:0
+   * - 0x010 + 4 r
+     - Q0 to Q3
+     - 10:0
+   * - 0x020
+     - CRC_POLY
+     - 31:0
+   * - 0x024
+     - CRC_INIT
+     - 31:0
+   * - 0x028
+     - CRC_LEN
+     - 5:0, 0 disables the CRC
+   * - 0x030
+     - CIRC_VALID
+     - 6:0, bit r marks row r valid
+   * - 0x040 + 4 r
+     - CIRC_ROW0 to CIRC_ROW6
+     - entry s (0 to 7) in bits 3s+2:3s
+   * - 0x060 + 4 i
+     - SCALE0 to SCALE3
+     - entry 4i + e (0 to 15) in bits 8e+4:8e, in 1/16 steps
+   * - 0x080 + 0x20 m
+     - MASK m PERIOD (m = 0 to 5)
+     - 5:0, 1 to 32
+   * - 0x084 + 0x20 m + 4 s
+     - MASK m PATTERN s (s = 0 to 5: A, B, Y1, W1, Y2, W2)
+     - bit f set transmits stream s at phase f
+
+The taps, period, window and prologue fields have the meaning given in the
+decoder specification. WINDOW64 selects W = 64 (else 32). SCALE entry ``i``
+scales both half-iterations of iteration ``i``.
+
+Offsets 0x008 to 0x13C hold the tables, and reads of them are allowed at any
+time. A write to a table word while the profile is LOCKED returns SLVERR and
+changes nothing. CTRL.ENABLE may be written at any time. Clearing it makes
+every later validation reject the profile with PROFILE_DISABLED, and the
+tables unlock once REFS reaches zero. Offsets inside the block that are not
+listed return SLVERR.
+
+6. Descriptor
+=============
+
+A descriptor is 64 bytes, 64-byte aligned, as sixteen little-endian 32-bit
+words.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 11:0
+     - N
+     - couples, 48 to MAX_COUPLES
+   * - 0
+     - 14:12
+     - PROFILE
+     - code profile 0 to 7
+   * - 0
+     - 18:16
+     - MASK
+     - puncture mask of the profile, 0 to 5
+   * - 0
+     - 24:20
+     - ITERATIONS
+     - 1 to 16
+   * - 0
+     - 26:25
+     - ES_MODE
+     - early stop: 0 off, 1 stable, 2 CRC, 3 either
+   * - 1
+     - 3:0
+     - LLR_WIDTH
+     - bits per received value, 4 to 8
+   * - 1
+     - 9:4
+     - LSB_SCALE
+     - 0 to 63, in 1/8 steps
+   * - 1
+     - 12:10
+     - REPLICAS
+     - 1 to 4
+   * - 1
+     - 14:13
+     - REENC_MODE
+     - 0 off, 1 mother rate, 2 punctured with the job's mask
+   * - 2
+     - 31:0
+     - TAG
+     - returned in the record
+   * - 4 + 2 r, 5 + 2 r
+     - 63:0
+     - LLR_ADDR r
+     - replica r stream address (r = 0 to 3), 16-byte aligned
+   * - 12, 13
+     - 63:0
+     - DEC_ADDR
+     - decision output address, 16-byte aligned
+   * - 14, 15
+     - 63:0
+     - CODE_ADDR
+     - re-encoded output address, 16-byte aligned
+
+Bits not listed are reserved, ignored by the block, and written as zero by
+software. Addresses of replicas beyond REPLICAS, and CODE_ADDR when
+REENC_MODE is 0, are ignored.
+
+7. Data layouts
+===============
+
+7.1 LLR stream
+--------------
+
+Each replica is one bit stream, packed densely from the least significant bit
+of the byte at LLR_ADDR. For couple ``k = 0 .. N-1`` in order it holds the
+transmitted values among ``A_k, B_k, Y1_k, W1_k, Y2_k, W2_k``, in that order,
+each LLR_WIDTH bits, two's complement, positive favouring bit 0. Y2 and W2 of
+couple ``k`` belong to interleaved couple ``k``. Stream ``s`` of couple ``k``
+is transmitted when bit ``k mod PERIOD`` of the job's mask PATTERN ``s`` is
+set. The stream occupies ``ceil(T * LLR_WIDTH / 128)`` beats, where ``T`` is
+the number of transmitted values, and the block reads exactly those beats.
+All replicas of a job have the same layout. The conversion to internal
+channel values is given in the decoder specification.
+
+7.2 Decision output
+-------------------
+
+The decisions are a bit stream at DEC_ADDR with ``A_k`` at bit ``2k`` and
+``B_k`` at bit ``2k + 1``. The block writes ``ceil(2N / 128)`` whole beats,
+with zero bits after the last couple.
+
+7.3 Re-encoded output
+---------------------
+
+With REENC_MODE 1 the stream at CODE_ADDR holds six bits per couple, in the
+order ``A_k, B_k, Y1_k, W1_k, Y2_k, W2_k``. With REENC_MODE 2 it holds only
+the positions that the job's mask transmits, in the same order, which is the
+layout of the LLR stream with one bit per value. The block writes whole beats
+with zero bits after the last value.
+
+8. Completion record
+====================
+
+A record is 16 bytes, four little-endian 32-bit words.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 31:0
+     - TAG
+     - descriptor tag (zero for DESC_READ_ERR)
+   * - 1
+     - 7:0
+     - STATUS
+     - section 9
+   * - 1
+     - 9:8
+     - RING
+     - descriptor ring
+   * - 1
+     - 31:16
+     - SLOT
+     - descriptor index in its ring
+   * - 2
+     - 5:0
+     - HALF_ITERS
+     - half-iterations run
+   * - 2
+     - 8
+     - CRC_PASS
+     - the CRC of the final decisions passed
+   * - 2
+     - 9
+     - ENC_END_ERR
+     - a re-encoder did not end in its circulation state
+   * - 2
+     - 10
+     - CRC_CHECKED
+     - the profile's CRC length is not zero
+   * - 2
+     - 31:16
+     - CHAN_ERRORS
+     - re-encoded positions that differ from the received signs
+   * - 3
+     - 31:0
+     - CRC_VALUE
+     - final CRC register
+
+Fields that a job did not reach are zero. A rejected, aborted or timed-out
+job and one with a read error have zero in words 2 and 3.
+
+9. Status codes and outcomes
+============================
+
+9.1 Validation
+--------------
+
+The job queue validates each descriptor with the checks below, in this
+order, and the first that fails gives the status. "Used" addresses are
+LLR_ADDR 0 to REPLICAS-1, DEC_ADDR, and CODE_ADDR when REENC_MODE is not 0.
+
+.. list-table:: Validation checks
+   :header-rows: 1
+
+   * - code
+     - status
+     - the descriptor is rejected when
+   * - 0x10
+     - BAD_LENGTH
+     - N < 48 or N > MAX_COUPLES
+   * - 0x11
+     - PROFILE_DISABLED
+     - the profile is not enabled
+   * - 0x12
+     - BAD_MASK
+     - MASK > 5, or that mask's PERIOD is 0 or above 32
+   * - 0x13
+     - BAD_ITER
+     - ITERATIONS is 0 or above 16
+   * - 0x14
+     - BAD_REPLICA
+     - REPLICAS is 0 or above 4
+   * - 0x15
+     - BAD_LLR_FORMAT
+     - LLR_WIDTH below 4 or above 8
+   * - 0x16
+     - BAD_MODE
+     - REENC_MODE is 3, or ES_MODE is 2 or 3 with CRC_LEN 0, or CRC_LEN above 32
+   * - 0x17
+     - BAD_CODE
+     - PERIOD is 0, or PROLOGUE above 64
+   * - 0x18
+     - BAD_PERMUTATION
+     - P0 or a Q is N or above, or the permutation is not accepted as a bijection
+   * - 0x19
+     - BAD_CIRCULATION
+     - CIRC_VALID bit ``N mod PERIOD`` is clear
+   * - 0x1A
+     - BAD_ADDRESS
+     - a used address is not 16-byte aligned or not below ``2^ADDR_WIDTH``
+
+The permutation is accepted as a bijection in two cases. When N is a multiple
+of 4, ``gcd(P0, N/4)`` must be 1 and the four values
+``(P0 r + Q[r]) mod 4`` for ``r = 0 .. 3`` must be distinct. Otherwise the
+four Q values must be equal and ``gcd(P0, N)`` must be 1. Any other
+permutation is rejected, even one that happens to be a bijection.
+
+A rejected descriptor gets a record with its status and touches no core.
+
+9.2 Outcomes
+------------
+
+Every status and what the block does with it is given below.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - status
+     - outcome
+   * - 0x00
+     - OK
+     - decoded; outputs written; early stop off, or it stopped the job
+   * - 0x01
+     - NOT_CONVERGED
+     - early stop enabled but not met by the last half-iteration; outputs written
+   * - 0x10 to 0x1A
+     - validation causes
+     - record only, no core touched
+   * - 0x20
+     - DESC_READ_ERR
+     - record for that slot with TAG zero, the ring halts (STATUS.HALTED, IRQ RING_HALT)
+   * - 0x21
+     - LLR_READ_ERR
+     - decoding skipped, nothing written, record
+   * - 0x22
+     - WRITE_ERR
+     - an output write failed; record after every write response has returned
+   * - 0x23
+     - TIMEOUT
+     - the watchdog expired; the job is aborted, record
+   * - 0x24
+     - ABORTED
+     - the job's ring was aborted; record
+
+A completion-record write that fails sets CWERR_SLOT.PENDING with the slot and
+CWERR_TAG, holds PROD, stops further record writes and sets
+IRQ_STATUS.CWRITE_ERR. Writing 1 to CWERR_SLOT.PENDING retries the same
+record at the same slot.
+
+9.3 Abort and watchdog
+----------------------
+
+Writing 1 to a ring's CTRL.ABORT stops its fetches. Descriptors already
+passed by CONS and not yet dispatched complete with ABORTED. Jobs of that
+ring in the cores stop at their unit's next step boundary, let their
+outstanding memory transfers finish with the data discarded, and complete
+with ABORTED. The other half of each core is not disturbed. When the last
+record of the ring has been handed over and no descriptor read of it is
+outstanding, the ring is disabled, CTRL.ABORT reads 0 and
+IRQ_STATUS.ABORT_DONE of the ring is set. Descriptors between CONS and PROD
+that were never fetched get no record.
+
+The watchdog counts the cycles of a job from dispatch to the hand-over of its
+record. It does not count while the job waits in READY for its core's
+decoder, while it waits for its core's re-encoder and output unit held by the
+other half, or while its record waits for completion-ring space. When the
+count reaches WDOG_LIMIT the job is aborted with TIMEOUT. The status is fixed
+when the record is handed over.
+
+10. Ordering and contention
+===========================
+
+The outcomes where requests meet on one resource are listed below.
+
+.. list-table:: Contention outcomes
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - profile disabled while a descriptor of it is being validated
+     - the validation took a reference in the cycle it saw the profile enabled, so the tables stay locked until the job's own copy is complete and the job uses the old profile; a take and a disable in the same cycle leave the profile disabled and referenced
+   * - profile table write while LOCKED
+     - SLVERR, no change
+   * - doorbell (PROD write) while the ring is fetching
+     - descriptors up to the new PROD are fetched after the write, in order
+   * - abort while a job of the ring completes
+     - a record handed over before the abort reached the job keeps its status; otherwise ABORTED; exactly one record either way
+   * - completion ring full
+     - records wait in order and hold their core halves; the watchdog is paused
+   * - register access in the first cycle after reset
+     - held off by the ready signals for two cycles, then accepted (section 4)
+   * - AXI4-Lite read and write of the same register in one cycle
+     - the order is free: the read returns the value before or after the write
+   * - several cores writing records
+     - records are written in the order they reach the job queue, not in descriptor order
+   * - jobs whose buffers overlap in memory
+     - undefined; software keeps buffers apart
+
+11. Throughput
+==============
+
+A core decodes one job at a time while its other half loads or drains. At
+N = 752, eight iterations, W = 32 and a 64-couple prologue, a job occupies
+its core for about 13,100 cycles. Each replica adds its own LLR read beats,
+so four 8-bit replicas at rate 1/3 need more read bandwidth than the
+128-bit port carries, and throughput then falls in proportion to the read
+beats per job.
