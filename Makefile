@@ -1,0 +1,83 @@
+# ============================================================================
+# Makefile : lint, test, elab, synth and layout entry points
+# ============================================================================
+
+SHELL        := /bin/bash
+BUILD        ?= build
+BUILDS       := full layout small
+TEST_AREAS   := model siso core dma ctrl slice top
+KNOWN_FAIL   := dv/known_failures.txt
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+export TMPDIR := /tmp
+
+.PHONY: all lint test elab synth pnr model-lib accuracy-probe perf clean
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# ----------------------------------------------------------------------------
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall --top-module alc_top rtl/alc_lint.vlt -F rtl/alc_$$b.f; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q --top alc_top -F rtl/alc_$$b.f; \
+	done
+	@echo "lint: passed"
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  BUILD_FILE=rtl/alc_$$b.f $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl \
+	    >/dev/null 2>&1 || { tail -n 30 $(BUILD)/elab/$$b.log; exit 1; }; \
+	done
+	@echo "elab: passed"
+
+# ----------------------------------------------------------------------------
+# Tests: every area's self-checking tests, known failures listed apart
+# ----------------------------------------------------------------------------
+
+-include $(wildcard dv/*/test.mk)
+
+test:
+	@pass=0; fail=0; known=0; failed=""; \
+	for a in $(TEST_AREAS); do \
+	  echo "=== test-$$a"; \
+	  if $(MAKE) --no-print-directory test-$$a; then \
+	    pass=$$((pass + 1)); \
+	    if grep -qx "test-$$a" $(KNOWN_FAIL) 2>/dev/null; then \
+	      echo "note: test-$$a passes but is listed in $(KNOWN_FAIL)"; fi; \
+	  elif grep -qx "test-$$a" $(KNOWN_FAIL) 2>/dev/null; then \
+	    known=$$((known + 1)); echo "known failure: test-$$a"; \
+	  else \
+	    fail=$$((fail + 1)); failed="$$failed test-$$a"; \
+	  fi; \
+	done; \
+	echo "known failures: $$known"; \
+	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "test: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Outside CI: synthesis, layout, accuracy probe, performance
+# ----------------------------------------------------------------------------
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	BUILD_FILE=rtl/alc_full.f $(YOSYS) -l $(BUILD)/synth/full.log -c syn/synth.tcl
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+clean:
+	rm -rf $(BUILD)
