@@ -162,7 +162,9 @@ of input ``z = (A, B)`` from state ``S`` is
    par[S, z] = -(Y(S, z) * y + W(S, z) * w)
    gamma     = apr[z] + sys[z] + par[S, z]
 
-``gamma`` lies in ``-341 .. 0``, so its spread ``dG`` is at most 341.
+Over the 32 transitions of one step the a-priori, systematic and parity terms
+spread by at most 217, 62 and 62, so the spread ``dG`` of ``gamma`` is at
+most 341. The value itself needs 10 bits.
 
 4. State metrics
 ================
@@ -192,10 +194,10 @@ The all-zero vector is the "zero" start metric.
 
 The modulo comparison is exact while every set of candidates spans less than
 1024. Two-step reachability bounds the spread of any metric vector by
-``2 dG``: each state's metric is at least the best metric two steps before
-plus two minimal branch metrics, and at most that best metric plus zero. A
-candidate adds one branch metric to such a vector, so candidates span at most
-``3 dG = 1023``. The clip at -217 exists to keep ``dG`` at 341: channel terms
+``2 dG``. Each state's metric is at least the best metric two steps before
+plus the two smallest branch metrics of those steps, and at most that best
+metric plus the two largest. A candidate adds one branch metric to such a
+vector, so candidates span at most ``3 dG = 1023``. The clip at -217 exists to keep ``dG`` at 341: channel terms
 contribute at most 62 each for the systematic and parity parts, which leaves
 217 for the a-priori vector. The prologues start from the all-zero vector,
 which is within the bound.
