@@ -1,0 +1,291 @@
+// ============================================================================
+// alc_ext.sv : extrinsic LLRs and decision of one step
+// ============================================================================
+
+`include "alc_assert.svh"
+
+module alc_ext
+  import alc_pkg::*;
+(
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic           [            2:0] fb_taps_i,
+  input  logic           [            3:0] y_taps_i,
+  input  logic           [            3:0] w_taps_i,
+  input  logic           [ALC_SCALE_W-1:0] scale_i,
+  input  logic                             valid_i,
+  input  alc_metrics_t                     alpha_i,
+  input  alc_metrics_t                     beta_i,
+  input  alc_step_in_t                     step_i,
+  input  alc_step_meta_t                   meta_i,
+  output logic                             valid_o,
+  output alc_step_out_t                    out_o
+);
+
+  localparam int unsigned NumInputs = 4;
+  localparam int unsigned Stages = 6;
+  localparam int unsigned SumWidth = ALC_CHAN_W + 2;
+  localparam int unsigned PriorWidth = ALC_APR_W + 1;
+  localparam int unsigned ScaledWidth = ALC_EXT_RAW_W + ALC_SCALE_W;
+  localparam int unsigned RoundShift = 4;
+  localparam int unsigned RoundHalf = 1 << (RoundShift - 1);
+
+  typedef logic signed [ALC_METRIC_W-1:0] rel_t;
+  typedef logic signed [ALC_APR_W-1:0] apr_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [PriorWidth-1:0] prior_t;
+  typedef logic signed [ALC_CMETRIC_W-1:0] cmetric_t;
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
+
+  logic [Stages-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: rebase on state 0, a-priori vector, systematic term
+  // ==========================================================================
+
+  logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] alpha_rel_q;
+  logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] beta_rel_q;
+  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_q;
+  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_q;
+  alc_chan_t                                             par_y_q;
+  alc_chan_t                                             par_w_q;
+  alc_step_meta_t                                        meta1_q;
+  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_d;
+  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_d;
+
+  always_comb begin
+    apr_t prior     [NumInputs];
+    apr_t prior_max;
+    apr_t shifted;
+    sum_t sys;
+
+    prior[0]  = '0;
+    prior[1]  = -apr_t'(step_i.la);
+    prior[2]  = -apr_t'(step_i.lb);
+    prior[3]  = -apr_t'(step_i.lc);
+    prior_max = prior[0];
+    for (int z = 1; z < NumInputs; z++) begin
+      if (prior[z] > prior_max) begin
+        prior_max = prior[z];
+      end
+    end
+    for (int z = 0; z < NumInputs; z++) begin
+      shifted  = prior[z] - prior_max;
+      apr_d[z] = (shifted < apr_t'(ALC_APR_CLIP)) ? apr_t'(ALC_APR_CLIP) : shifted;
+    end
+
+    for (int z = 0; z < NumInputs; z++) begin
+      sys = '0;
+      if (z[1]) begin
+        sys = sys - sum_t'(step_i.a);
+      end
+      if (z[0]) begin
+        sys = sys - sum_t'(step_i.b);
+      end
+      sys_d[z] = sys;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      for (int s = 0; s < ALC_NUM_STATES; s++) begin
+        alpha_rel_q[s] <= alpha_i[s] - alpha_i[0];
+        beta_rel_q[s]  <= beta_i[s] - beta_i[0];
+      end
+      apr_q   <= apr_d;
+      sys_q   <= sys_d;
+      par_y_q <= step_i.y;
+      par_w_q <= step_i.w;
+      meta1_q <= meta_i;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: couple metrics of the 32 transitions
+  // ==========================================================================
+
+  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_q;
+  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_q;
+  alc_step_meta_t                                                        meta2_q;
+  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_d;
+  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_d;
+
+  always_comb begin
+    logic     [ALC_STATE_W-1:0] next;
+    cmetric_t                   par;
+
+    for (int z = 0; z < NumInputs; z++) begin
+      for (int s = 0; s < ALC_NUM_STATES; s++) begin
+        next = alc_next_state(ALC_STATE_W'(s), 2'(z), fb_taps_i);
+        par  = '0;
+        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, y_taps_i)) begin
+          par = par - cmetric_t'(par_y_q);
+        end
+        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, w_taps_i)) begin
+          par = par - cmetric_t'(par_w_q);
+        end
+        couple_d[z][s] = cmetric_t'(rel_t'(alpha_rel_q[s])) + par +
+                         cmetric_t'(rel_t'(beta_rel_q[next]));
+      end
+      prior_d[z] = prior_t'(apr_t'(apr_q[z])) + prior_t'(sum_t'(sys_q[z]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      couple_q <= couple_d;
+      prior_q  <= prior_d;
+      meta2_q  <= meta1_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: best couple metric per input
+  // ==========================================================================
+
+  logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_q;
+  logic           [NumInputs-1:0][   PriorWidth-1:0] prior3_q;
+  alc_step_meta_t                                    meta3_q;
+  logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_d;
+
+  always_comb begin
+    cmetric_t level1  [4];
+    cmetric_t level2  [2];
+    cmetric_t value_a;
+    cmetric_t value_b;
+
+    for (int z = 0; z < NumInputs; z++) begin
+      for (int p = 0; p < 4; p++) begin
+        value_a   = cmetric_t'(couple_q[z][2*p]);
+        value_b   = cmetric_t'(couple_q[z][2*p+1]);
+        level1[p] = (value_a > value_b) ? value_a : value_b;
+      end
+      for (int p = 0; p < 2; p++) begin
+        level2[p] = (level1[2*p] > level1[2*p+1]) ? level1[2*p] : level1[2*p+1];
+      end
+      best_d[z] = (level2[0] > level2[1]) ? level2[0] : level2[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      best_q   <= best_d;
+      prior3_q <= prior_q;
+      meta3_q  <= meta2_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: raw extrinsics and a-posteriori metrics
+  // ==========================================================================
+
+  logic           [NumInputs-1:1][ALC_EXT_RAW_W-1:0] raw_q;
+  logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] post_q;
+  alc_step_meta_t                                    meta4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      for (int z = 1; z < NumInputs; z++) begin
+        raw_q[z] <= cmetric_t'(best_q[0]) - cmetric_t'(best_q[z]);
+      end
+      for (int z = 0; z < NumInputs; z++) begin
+        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(prior_t'(prior3_q[z]));
+      end
+      meta4_q <= meta3_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: scaling and decision
+  // ==========================================================================
+
+  logic           [NumInputs-1:1][ScaledWidth-1:0] scaled_q;
+  logic           [          1:0]                  decision5_q;
+  alc_step_meta_t                                  meta5_q;
+  logic           [NumInputs-1:1][ScaledWidth-1:0] scaled_d;
+  logic           [          1:0]                  decision_d;
+
+  always_comb begin
+    logic wins;
+
+    for (int z = 1; z < NumInputs; z++) begin
+      scaled_d[z] = scaled_t'(signed'(raw_q[z])) * scaled_t'({1'b0, scale_i});
+    end
+
+    // lowest z wins ties
+    decision_d = '0;
+    for (int z = NumInputs - 1; z >= 0; z--) begin
+      wins = 1'b1;
+      for (int d = 0; d < NumInputs; d++) begin
+        if (d < z) begin
+          wins = wins & (cmetric_t'(post_q[z]) > cmetric_t'(post_q[d]));
+        end else if (d > z) begin
+          wins = wins & (cmetric_t'(post_q[z]) >= cmetric_t'(post_q[d]));
+        end
+      end
+      if (wins) begin
+        decision_d = 2'(z);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      scaled_q    <= scaled_d;
+      decision5_q <= decision_d;
+      meta5_q     <= meta4_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 6: round half away from zero and saturate
+  // ==========================================================================
+
+  alc_step_out_t                                out_q;
+  logic          [NumInputs-1:1][ALC_LLR_W-1:0] llr_d;
+
+  always_comb begin
+    logic [ScaledWidth-1:0] magnitude;
+    logic [ScaledWidth-1:0] rounded;
+    logic                   negative;
+
+    for (int z = 1; z < NumInputs; z++) begin
+      negative  = scaled_q[z][ScaledWidth-1];
+      magnitude = negative ? -scaled_q[z] : scaled_q[z];
+      rounded   = (magnitude + ScaledWidth'(RoundHalf)) >> RoundShift;
+      if (rounded > ScaledWidth'(ALC_LLR_MAX)) begin
+        rounded = ScaledWidth'(ALC_LLR_MAX);
+      end
+      llr_d[z] = negative ? -ALC_LLR_W'(rounded) : ALC_LLR_W'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4]) begin
+      out_q.meta     <= meta5_q;
+      out_q.la       <= llr_d[1];
+      out_q.lb       <= llr_d[2];
+      out_q.lc       <= llr_d[3];
+      out_q.decision <= decision5_q;
+    end
+  end
+
+  assign valid_o = valid_q[Stages-1];
+  assign out_o   = out_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `ALC_ASSERT_KNOWN(a_ext_valid_known, valid_o)
+  `ALC_ASSERT_IMPLY(a_ext_out_known, valid_o, !$isunknown(out_o))
+
+endmodule
