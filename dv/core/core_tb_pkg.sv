@@ -1,0 +1,814 @@
+// ============================================================================
+// core_tb_pkg.sv : alc_core testbench jobs, driver and scoreboard
+// ============================================================================
+
+package core_tb_pkg;
+  import alc_pkg::*;
+  import alc_dpi_pkg::*;
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  // A local xorshift generator keeps every job identical across simulators.
+  class core_rng;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      return state;
+    endfunction
+
+    // uniform in lo .. hi
+    function int range(int lo, int hi);
+      return lo + int'(next() % $unsigned(hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Code helpers
+  // ==========================================================================
+
+  function automatic int gcd(int a, int b);
+    while (b != 0) begin
+      int t;
+      t = a % b;
+      a = b;
+      b = t;
+    end
+    return a;
+  endfunction
+
+  // zero-input state map G applied r times
+  function automatic int state_map(int fb, int state, int r);
+    for (int i = 0; i < r; i++) begin
+      int s1;
+      int s2;
+      int s3;
+      int t;
+      s1    = (state >> 2) & 1;
+      s2    = (state >> 1) & 1;
+      s3    = state & 1;
+      t     = ((fb & 1) & s1) ^ (((fb >> 1) & 1) & s2) ^ (((fb >> 2) & 1) & s3);
+      state = (t << 2) | (s1 << 1) | s2;
+    end
+    return state;
+  endfunction
+
+  // order of G, 0 when G is singular
+  function automatic int map_period(int fb);
+    if (((fb >> 2) & 1) == 0) begin
+      return 0;
+    end
+    for (int p = 1; p <= 7; p++) begin
+      bit same;
+      same = 1'b1;
+      for (int s = 0; s < 8; s++) begin
+        if (state_map(fb, s, p) != s) begin
+          same = 1'b0;
+        end
+      end
+      if (same) begin
+        return p;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Job
+  // ==========================================================================
+
+  class core_job;
+    int unsigned id;
+    chandle      model;
+    string       name;
+
+    // profile
+    int          fb_taps;
+    int          y_taps;
+    int          w_taps;
+    int          period;
+    int          swap_en;
+    int          window;
+    int          prologue;
+    int          p0;
+    int          q           [              4];
+    int          scale       [   ALC_MAX_ITER];
+    int          mask_period;
+    int unsigned mask_bits   [ALC_NUM_STREAMS];
+    int          circ        [              8] [8];
+    int          circ_valid;
+
+    // descriptor and stimulus
+    int          n;
+    int          iterations;
+    int          es_mode;
+    bit          noiseless;
+    int          amplitude;
+    int          noise;
+    alc_status_e load_status;
+    int          chan        [             ];
+    int          info        [             ];
+    int          perm_addr   [             ];
+
+    // expected outcome
+    int          status;
+    int          half_iters;
+    int          last_dec2;
+
+    // observed
+    int          ext_writes  [             ];
+    int          dec_writes  [             ];
+    int          hi_cycles   [             ];
+    bit          drained;
+
+    function new(int unsigned id, string name);
+      this.id   = id;
+      this.name = name;
+      model     = alc_dpi_new();
+      for (int i = 0; i < ALC_MAX_ITER; i++) begin
+        scale[i] = 12;
+      end
+      mask_period = 1;
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+        mask_bits[s] = 32'hffff_ffff;
+      end
+      es_mode     = 0;
+      iterations  = 1;
+      amplitude   = 10;
+      noise       = 10;
+      noiseless   = 1'b0;
+      load_status = ALC_ST_OK;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Profiles
+    // ------------------------------------------------------------------------
+
+    // circulation rows from (I + G^r)^-1, row r valid where that inverse exists
+    function void make_circ();
+      circ_valid = 0;
+      for (int r = 0; r < 8; r++) begin
+        for (int s = 0; s < 8; s++) begin
+          circ[r][s] = 0;
+        end
+      end
+      for (int r = 1; r < period; r++) begin
+        int image     [8];
+        bit bijective;
+        bijective = 1'b1;
+        for (int s = 0; s < 8; s++) begin
+          image[s] = -1;
+        end
+        for (int sc = 0; sc < 8; sc++) begin
+          int s0n;
+          s0n = state_map(fb_taps, sc, r) ^ sc;
+          if (image[s0n] >= 0) begin
+            bijective = 1'b0;
+          end
+          image[s0n] = sc;
+        end
+        if (bijective) begin
+          circ_valid |= (1 << r);
+          for (int s = 0; s < 8; s++) begin
+            circ[r][s] = image[s];
+          end
+        end
+      end
+    endfunction
+
+    function void set_dvbrcs(int p1, int p2, int p3, int p0_value);
+      fb_taps = 3'b101;
+      y_taps  = 4'b1101;
+      w_taps  = 4'b1001;
+      period  = 7;
+      swap_en = 1;
+      p0      = p0_value;
+      q[0]    = 1 % n;
+      q[1]    = (1 + n / 2 + p1) % n;
+      q[2]    = (1 + p2) % n;
+      q[3]    = (1 + n / 2 + p3) % n;
+      make_circ();
+    endfunction
+
+    // random taps with a valid circulation row for N
+    function void random_code(core_rng rng);
+      int tries;
+      tries = 0;
+      do begin
+        fb_taps = rng.range(0, 7);
+        y_taps  = rng.range(0, 15);
+        w_taps  = rng.range(0, 15);
+        period  = map_period(fb_taps);
+        if (period != 0) begin
+          make_circ();
+        end
+        tries++;
+        if (tries > 200) begin
+          n     = n + 1;
+          tries = 0;
+        end
+      end while (period == 0 || ((circ_valid >> (n % period)) & 1) == 0);
+      swap_en = rng.range(0, 1);
+    endfunction
+
+    // random ARP that passes the bijection rule of the validation
+    function void random_perm(core_rng rng);
+      if (n % 4 == 0) begin
+        int order[4];
+        order = '{0, 1, 2, 3};
+        for (int i = 3; i > 0; i--) begin
+          int k;
+          int t;
+          k        = rng.range(0, i);
+          t        = order[i];
+          order[i] = order[k];
+          order[k] = t;
+        end
+        do begin
+          p0 = rng.range(1, n - 1);
+        end while (gcd(p0, n / 4) != 1);
+        for (int r = 0; r < 4; r++) begin
+          int lane;
+          lane = ((order[r] - p0 * r) % 4 + 4) % 4;
+          q[r] = 4 * rng.range(0, n / 4 - 1) + lane;
+        end
+      end else begin
+        do begin
+          p0 = rng.range(1, n - 1);
+        end while (gcd(p0, n) != 1);
+        q[0] = rng.range(0, n - 1);
+        for (int r = 1; r < 4; r++) begin
+          q[r] = q[0];
+        end
+      end
+    endfunction
+
+    function void random_mask(core_rng rng);
+      mask_period = rng.range(1, 32);
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+        mask_bits[s] = rng.next();
+        if (rng.chance(30)) begin
+          mask_bits[s] = 32'hffff_ffff;
+        end
+      end
+    endfunction
+
+    function void random_scale(core_rng rng);
+      for (int i = 0; i < ALC_MAX_ITER; i++) begin
+        scale[i] = rng.range(0, 31);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Stimulus and model
+    // ------------------------------------------------------------------------
+
+    function bit transmitted(int k, int stream);
+      return ((mask_bits[stream] >> (k % mask_period)) & 1) != 0;
+    endfunction
+
+    // Builds the permutation, the channel values and runs the model.
+    // Returns 0 when the model rejects the job.
+    function bit prepare(core_rng rng, int max_couples);
+      int rc;
+      bit seen[];
+
+      perm_addr = new[n];
+      seen      = new[n];
+      for (int j = 0; j < n; j++) begin
+        perm_addr[j] = int'((longint'(p0) * j + q[j%4]) % n);
+        if (seen[perm_addr[j]]) begin
+          $display("FAIL %s: permutation is not a bijection", name);
+          return 1'b0;
+        end
+        seen[perm_addr[j]] = 1'b1;
+      end
+
+      alc_dpi_prof_set(model, "enabled", 0, 1);
+      alc_dpi_prof_set(model, "fb_taps", 0, fb_taps);
+      alc_dpi_prof_set(model, "y_taps", 0, y_taps);
+      alc_dpi_prof_set(model, "w_taps", 0, w_taps);
+      alc_dpi_prof_set(model, "period", 0, period);
+      alc_dpi_prof_set(model, "swap_en", 0, swap_en);
+      alc_dpi_prof_set(model, "window", 0, window);
+      alc_dpi_prof_set(model, "prologue", 0, prologue);
+      alc_dpi_prof_set(model, "p0", 0, p0);
+      for (int r = 0; r < 4; r++) begin
+        alc_dpi_prof_set(model, "q", r, q[r]);
+      end
+      for (int i = 0; i < ALC_MAX_ITER; i++) begin
+        alc_dpi_prof_set(model, "scale", i, scale[i]);
+      end
+      alc_dpi_prof_set(model, "mask_period", 0, mask_period);
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+        alc_dpi_prof_set(model, "mask_bits", s, int'(mask_bits[s]));
+      end
+      for (int r = 0; r < 8; r++) begin
+        for (int s = 0; s < 8; s++) begin
+          alc_dpi_prof_set(model, "circ", r * 8 + s, circ[r][s]);
+        end
+      end
+      alc_dpi_prof_set(model, "circ_valid", 0, circ_valid);
+      alc_dpi_prof_set(model, "crc_len", 0, 0);
+
+      alc_dpi_desc_set(model, "n", n);
+      alc_dpi_desc_set(model, "profile", 0);
+      alc_dpi_desc_set(model, "mask", 0);
+      alc_dpi_desc_set(model, "iterations", iterations);
+      alc_dpi_desc_set(model, "es_mode", es_mode);
+      alc_dpi_desc_set(model, "llr_width", 6);
+      alc_dpi_desc_set(model, "lsb_scale", 8);
+      alc_dpi_desc_set(model, "replicas", 1);
+      alc_dpi_desc_set(model, "reenc_mode", 0);
+      alc_dpi_desc_set(model, "tag", int'(id));
+
+      rc = alc_dpi_validate(model, max_couples);
+      if (rc != 0) begin
+        $display("FAIL %s: model rejects the job with status 0x%02x", name, rc);
+        return 1'b0;
+      end
+
+      // codeword, then channel values with punctured positions at zero
+      info = new[n];
+      for (int k = 0; k < n; k++) begin
+        info[k] = rng.range(0, 3);
+        alc_dpi_info_set(model, k, info[k]);
+      end
+      rc = alc_dpi_encode(model);
+      if (rc != 0) begin
+        $display("FAIL %s: model cannot encode", name);
+        return 1'b0;
+      end
+      chan = new[n * ALC_NUM_STREAMS];
+      for (int k = 0; k < n; k++) begin
+        for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+          int value;
+          value = (alc_dpi_cw(model, k, s) != 0) ? -amplitude : amplitude;
+          if (!noiseless) begin
+            for (int i = 0; i < 4; i++) begin
+              value += rng.range(-noise, noise);
+            end
+          end
+          if (value > ALC_CHAN_MAX) value = ALC_CHAN_MAX;
+          if (value < -ALC_CHAN_MAX) value = -ALC_CHAN_MAX;
+          if (!transmitted(k, s)) value = 0;
+          chan[k*ALC_NUM_STREAMS+s] = value;
+          alc_dpi_chan_set(model, k, s, value);
+        end
+      end
+
+      if (load_status == ALC_ST_OK) begin
+        status     = alc_dpi_decode(model);
+        half_iters = alc_dpi_result(model, "half_iters");
+        last_dec2  = (half_iters % 2 == 0) ? 1 : 0;
+        if (status != ALC_ST_OK && status != ALC_ST_NOT_CONVERGED) begin
+          $display("FAIL %s: model decode status 0x%02x", name, status);
+          return 1'b0;
+        end
+      end else begin
+        status     = load_status;
+        half_iters = 0;
+        last_dec2  = 0;
+      end
+
+      ext_writes = new[2 * ALC_MAX_ITER + 1];
+      dec_writes = new[2 * ALC_MAX_ITER + 1];
+      hi_cycles  = new[2 * ALC_MAX_ITER + 1];
+      return 1'b1;
+    endfunction
+
+    function int final_dec(int k);
+      return alc_dpi_dec(model, half_iters, k);
+    endfunction
+
+    function int chan_at(int k, int stream);
+      return chan[k*ALC_NUM_STREAMS+stream];
+    endfunction
+
+    // context as the job queue hands it over
+    function alc_job_ctx_t job_context();
+      alc_job_ctx_t ctx;
+      ctx               = '0;
+      ctx.tag           = id;
+      ctx.slot          = 16'(id);
+      ctx.n_couples     = ALC_COUNT_W'(n);
+      ctx.iterations    = ALC_ITER_W'(iterations);
+      ctx.es_mode       = alc_es_mode_e'(es_mode);
+      ctx.llr_width     = 4'd6;
+      ctx.lsb_scale     = 6'd8;
+      ctx.replicas      = 3'd1;
+      ctx.code.fb_taps  = 3'(fb_taps);
+      ctx.code.y_taps   = 4'(y_taps);
+      ctx.code.w_taps   = 4'(w_taps);
+      ctx.code.period   = 3'(period);
+      ctx.code.swap_en  = swap_en[0];
+      ctx.code.window64 = (window == 64);
+      ctx.code.prologue = 7'(prologue);
+      ctx.perm.p0       = ALC_INDEX_W'(p0);
+      ctx.perm.p0_mod_p = ALC_RES_W'(p0 % period);
+      ctx.perm.n_mod_p  = ALC_RES_W'(n % period);
+      for (int r = 0; r < 4; r++) begin
+        ctx.perm.q[r]       = ALC_INDEX_W'(q[r]);
+        ctx.perm.q_mod_p[r] = ALC_RES_W'(q[r] % period);
+      end
+      for (int i = 0; i < ALC_MAX_ITER; i++) begin
+        ctx.scale[i] = ALC_SCALE_W'(scale[i]);
+      end
+      ctx.mask.period = ALC_PERIOD_W'(mask_period);
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+        ctx.mask.pattern[s] = mask_bits[s];
+      end
+      for (int s = 0; s < 8; s++) begin
+        ctx.circ_row[s] = ALC_STATE_W'(circ[n%period][s]);
+      end
+      return ctx;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  class core_env;
+    virtual core_tb_if vif;
+    core_rng           rng;
+    core_job           jobs                 [$];
+    core_job           by_tag[int unsigned];
+    int                errors;
+    int                drained;
+    int                ext_checked;
+    int                dec_checked;
+    int                drain_checked;
+    int                overlap_cycles;
+    bit                in_job;
+    int                gap_percent;
+    int unsigned       id_base;
+    bit                trace_cycles;
+    longint unsigned   cycle;
+    longint unsigned   hi_start_cycle;
+
+    function new(virtual core_tb_if vif, int unsigned seed);
+      this.vif       = vif;
+      rng            = new(seed);
+      errors         = 0;
+      drained        = 0;
+      ext_checked    = 0;
+      dec_checked    = 0;
+      drain_checked  = 0;
+      overlap_cycles = 0;
+      in_job         = 1'b0;
+      gap_percent    = 10;
+      id_base        = 0;
+      trace_cycles   = 1'b0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      if (errors <= 20) begin
+        $display("ERROR @%0d: %s", cycle, text);
+      end
+    endfunction
+
+    function void add(core_job job);
+      jobs.push_back(job);
+      by_tag[job.id] = job;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Drivers
+    // ------------------------------------------------------------------------
+
+    task automatic reset();
+      vif.rst_ni         <= 1'b0;
+      vif.disp_valid     <= 1'b0;
+      vif.disp_ctx       <= '0;
+      vif.load_ready     <= 1'b0;
+      vif.load_we        <= 1'b0;
+      vif.load_addr      <= '0;
+      vif.load_sys       <= '0;
+      vif.load_par2      <= '0;
+      vif.load_done      <= 1'b0;
+      vif.load_status    <= ALC_ST_OK;
+      vif.drain_ready    <= 1'b0;
+      vif.drain_rd       <= 1'b0;
+      vif.drain_nat_addr <= '0;
+      vif.drain_int_addr <= '0;
+      vif.drain_done     <= 1'b0;
+      repeat (5) begin
+        @(posedge vif.clk_i);
+        if (vif.disp_ready || vif.load_valid || vif.drain_valid || vif.hi_start ||
+            vif.dw_valid || vif.mon_ext_we || !vif.idle) begin
+          fail("core active or ready in reset");
+        end
+      end
+
+      // the dispatcher drives its first job in the first cycle out of reset
+      @(negedge vif.clk_i);
+      vif.rst_ni <= 1'b1;
+    endtask
+
+    task automatic dispatcher();
+      foreach (jobs[i]) begin
+        if (i > 0) begin
+          @(negedge vif.clk_i);
+          while (rng.chance(gap_percent)) begin
+            @(negedge vif.clk_i);
+          end
+        end
+        vif.disp_valid <= 1'b1;
+        vif.disp_ctx   <= jobs[i].job_context();
+        do begin
+          @(posedge vif.clk_i);
+        end while (!vif.disp_ready);
+        @(negedge vif.clk_i);
+        vif.disp_valid <= 1'b0;
+      end
+    endtask
+
+    task automatic loader();
+      forever begin
+        core_job     job;
+        int unsigned tag;
+        do begin
+          @(posedge vif.clk_i);
+        end while (!vif.load_valid);
+        tag = vif.load_ctx.tag;
+        @(negedge vif.clk_i);
+        vif.load_ready <= 1'b1;
+        @(negedge vif.clk_i);
+        vif.load_ready <= 1'b0;
+        if (!by_tag.exists(tag)) begin
+          fail($sformatf("load context with unknown tag %0d", tag));
+          continue;
+        end
+        job = by_tag[tag];
+        for (int k = 0; k < job.n; k++) begin
+          while (rng.chance(gap_percent)) begin
+            @(negedge vif.clk_i);
+          end
+          vif.load_we <= 1'b1;
+          vif.load_addr <= ALC_INDEX_W'(k);
+          vif.load_sys <= {
+            6'(job.chan_at(k, 3)),
+            6'(job.chan_at(k, 2)),
+            6'(job.chan_at(k, 1)),
+            6'(job.chan_at(k, 0))
+          };
+          vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
+          @(negedge vif.clk_i);
+          vif.load_we <= 1'b0;
+        end
+        vif.load_done   <= 1'b1;
+        vif.load_status <= job.load_status;
+        @(negedge vif.clk_i);
+        vif.load_done <= 1'b0;
+      end
+    endtask
+
+    task automatic drainer();
+      forever begin
+        core_job     job;
+        int unsigned tag;
+        int          n;
+        do begin
+          @(posedge vif.clk_i);
+        end while (!vif.drain_valid);
+        tag = vif.drain_ctx.tag;
+        @(negedge vif.clk_i);
+        while (rng.chance(gap_percent)) begin
+          @(negedge vif.clk_i);
+        end
+        vif.drain_ready <= 1'b1;
+        @(negedge vif.clk_i);
+        vif.drain_ready <= 1'b0;
+        if (!by_tag.exists(tag)) begin
+          fail($sformatf("drain context with unknown tag %0d", tag));
+          continue;
+        end
+        job = by_tag[tag];
+        n   = job.n;
+        if (int'(vif.drain_status) != job.status) begin
+          fail($sformatf("%s: drain status 0x%02x, expected 0x%02x",
+                         job.name, vif.drain_status, job.status));
+        end
+        if (job.status == ALC_ST_OK || job.status == ALC_ST_NOT_CONVERGED) begin
+          if (int'(vif.drain_half_iters) != job.half_iters) begin
+            fail($sformatf("%s: %0d half-iterations, expected %0d",
+                           job.name, vif.drain_half_iters, job.half_iters));
+          end
+          if (int'(vif.drain_last_dec2) != job.last_dec2) begin
+            fail($sformatf("%s: last_dec2 %0d", job.name, vif.drain_last_dec2));
+          end
+        end
+
+        // read pipeline, data two cycles after the request
+        for (int m = 0; m < n + 2; m++) begin
+          if (m < n) begin
+            vif.drain_rd       <= 1'b1;
+            vif.drain_nat_addr <= ALC_INDEX_W'(m);
+            vif.drain_int_addr <= ALC_INDEX_W'(job.perm_addr[m]);
+          end else begin
+            vif.drain_rd <= 1'b0;
+          end
+          @(posedge vif.clk_i);
+          if (m >= 2) begin
+            check_drain(job, m - 2);
+          end
+          @(negedge vif.clk_i);
+        end
+        vif.drain_rd <= 1'b0;
+
+        repeat (rng.range(0, 3)) @(negedge vif.clk_i);
+        vif.drain_done <= 1'b1;
+        @(negedge vif.clk_i);
+        vif.drain_done <= 1'b0;
+        job.drained = 1'b1;
+        drained++;
+        check_job(job);
+      end
+    endtask
+
+    function void check_drain(core_job job, int k);
+      int          nat_expect;
+      int          int_expect;
+      logic [23:0] sys_expect;
+      logic [11:0] par2_expect;
+      sys_expect = {
+        6'(job.chan_at(k, 3)), 6'(job.chan_at(k, 2)), 6'(job.chan_at(k, 1)), 6'(job.chan_at(k, 0))
+      };
+      par2_expect = {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
+      if (vif.drain_sys != sys_expect || vif.drain_par2 != par2_expect) begin
+        fail($sformatf("%s: drain input words at %0d", job.name, k));
+      end
+      if (job.half_iters == 0) begin
+        return;
+      end
+      drain_checked++;
+      nat_expect = job.final_dec(k);
+      int_expect = job.final_dec(job.perm_addr[k]);
+      if (int'(vif.drain_nat_dec) != nat_expect) begin
+        fail($sformatf("%s: drain natural decision %0d is %0d, expected %0d",
+                       job.name, k, vif.drain_nat_dec, nat_expect));
+      end
+      if (int'(vif.drain_int_dec) != int_expect) begin
+        fail($sformatf("%s: drain interleaved decision j=%0d k=%0d is %0d, expected %0d",
+                       job.name, k, job.perm_addr[k], vif.drain_int_dec, int_expect));
+      end
+      if (job.noiseless && nat_expect != job.info[k]) begin
+        fail($sformatf("%s: noiseless couple %0d decoded %0d, sent %0d",
+                       job.name, k, nat_expect, job.info[k]));
+      end
+    endfunction
+
+    function void check_job(core_job job);
+      for (int h = 1; h <= 2 * ALC_MAX_ITER; h++) begin
+        int expect_writes;
+        expect_writes = (h <= job.half_iters) ? job.n : 0;
+        if (job.ext_writes[h] != expect_writes || job.dec_writes[h] != expect_writes) begin
+          fail($sformatf("%s: half-iteration %0d wrote %0d extrinsics and %0d decisions",
+                         job.name, h, job.ext_writes[h], job.dec_writes[h]));
+        end
+      end
+      if (trace_cycles) begin
+        for (int h = 1; h <= job.half_iters; h++) begin
+          $display("%s: half-iteration %0d took %0d cycles", job.name, h, job.hi_cycles[h]);
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Monitor
+    // ------------------------------------------------------------------------
+
+    task automatic monitor();
+      forever begin
+        @(posedge vif.clk_i);
+        cycle++;
+        if (!vif.rst_ni) begin
+          continue;
+        end
+        if (vif.hi_start) begin
+          hi_start_cycle = cycle;
+          in_job         = 1'b1;
+        end
+        if (in_job && vif.load_we) begin
+          overlap_cycles++;
+        end
+        if (vif.hi_end && vif.hi_last) begin
+          in_job = 1'b0;
+        end
+        if (vif.hi_end && by_tag.exists(vif.dec_ctx.tag)) begin
+          core_job job;
+          int      h;
+          job = by_tag[vif.dec_ctx.tag];
+          h   = int'(vif.mon_half_iter);
+          if (h >= 1 && h <= 2 * ALC_MAX_ITER) begin
+            job.hi_cycles[h] = int'(cycle - hi_start_cycle);
+          end
+        end
+        if (vif.mon_ext_we || vif.mon_dec_we) begin
+          check_write();
+        end
+      end
+    endtask
+
+    function void check_write();
+      core_job job;
+      int      h;
+      int      addr;
+      if (!by_tag.exists(vif.mon_tag)) begin
+        fail($sformatf("write with unknown tag %0d", vif.mon_tag));
+        return;
+      end
+      job  = by_tag[vif.mon_tag];
+      h    = int'(vif.mon_half_iter);
+      addr = int'(vif.mon_ext_addr);
+      if (h < 1 || h > job.half_iters || addr >= job.n) begin
+        fail($sformatf("%s: write outside the job, half-iteration %0d address %0d",
+                       job.name, h, addr));
+        return;
+      end
+      if (vif.mon_ext_we) begin
+        job.ext_writes[h]++;
+        ext_checked++;
+        for (int llr = 0; llr < 3; llr++) begin
+          int expect_llr;
+          int got;
+          expect_llr = alc_dpi_ext(job.model, h, addr, llr);
+          got        = int'(signed'(vif.mon_ext_data[8*llr+:8]));
+          if (got != expect_llr) begin
+            fail($sformatf("%s: half-iteration %0d address %0d LLR %0d is %0d, expected %0d",
+                           job.name, h, addr, llr, got, expect_llr));
+          end
+        end
+      end
+      if (vif.mon_dec_we) begin
+        int expect_dec;
+        job.dec_writes[h]++;
+        dec_checked++;
+        expect_dec = alc_dpi_dec(job.model, h, int'(vif.mon_dec_addr));
+        if (int'(vif.mon_dec_bits) != expect_dec) begin
+          fail($sformatf("%s: half-iteration %0d decision %0d is %0d, expected %0d",
+                         job.name, h, vif.mon_dec_addr, vif.mon_dec_bits, expect_dec));
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Run
+    // ------------------------------------------------------------------------
+
+    task automatic run(longint unsigned watchdog);
+      reset();
+      fork
+        dispatcher();
+        loader();
+        drainer();
+        monitor();
+      join_none
+      while (drained < jobs.size() && cycle < watchdog) begin
+        @(posedge vif.clk_i);
+      end
+      repeat (4) @(posedge vif.clk_i);
+      disable fork;
+      if (drained < jobs.size()) begin
+        fail($sformatf("watchdog: %0d of %0d jobs drained after %0d cycles", drained, jobs.size(),
+                       cycle));
+      end
+      if (!vif.idle) begin
+        fail("core not idle at the end");
+      end
+    endtask
+
+    // runs until a cycle count and leaves the core busy for a reset
+    task automatic run_until(longint unsigned stop_cycle);
+      reset();
+      fork
+        dispatcher();
+        loader();
+        drainer();
+        monitor();
+      join_none
+      while (cycle < stop_cycle) begin
+        @(posedge vif.clk_i);
+      end
+      disable fork;
+      if (vif.idle) begin
+        fail("core idle when the reset arrives");
+      end
+    endtask
+  endclass
+
+endpackage

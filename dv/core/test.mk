@@ -1,0 +1,40 @@
+# ============================================================================
+# test.mk : alc_perm and alc_core unit testbench builds and runs
+# ============================================================================
+
+.PHONY: test-core
+
+test-core:
+	@set -e; out=$(or $(BUILD),build)/core; mkdir -p $$out/model; \
+	for c in alc_model alc_decode alc_dpi; do \
+	  gcc -O2 -fPIC -Idv/model -c dv/model/$$c.c -o $$out/model/$$c.o; \
+	done; \
+	ar rcs $$out/model/libalc_model.a $$out/model/*.o; \
+	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
+	rtl="rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
+	  rtl/alc_perm.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv \
+	  rtl/alc_siso.sv rtl/alc_core.sv"; \
+	tb="dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv"; \
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \
+	  rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_perm.sv dv/core/tb_perm.sv \
+	  > $$out/perm.build.log 2>&1 || { tail -n 30 $$out/perm.build.log; exit 1; }; \
+	for m in 512 2048; do \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
+	    $$rtl $$tb $$lib \
+	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
+	done; \
+	fail=0; \
+	for run in "perm/tb_perm +seed=1" "perm/tb_perm +seed=2" \
+	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \
+	           "c512/tb_core +test=reset +seed=4" \
+	           "c2048/tb_core +test=large +seed=3"; do \
+	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
+	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    grep -E '^(PASS|dvb752_rate13: half-iteration)' $$log; \
+	  else \
+	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
