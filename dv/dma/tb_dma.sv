@@ -1,0 +1,502 @@
+// ============================================================================
+// tb_dma.sv : alc_dma unit testbench top
+// ============================================================================
+
+module tb_dma;
+
+  import alc_pkg::*;
+  import tb_dma_pkg::*;
+
+  parameter int unsigned NUM_CLIENTS = 5;
+  parameter int unsigned ADDR_WIDTH = 40;
+
+  localparam longint WatchdogCycles = 400_000;
+
+  // ==========================================================================
+  // Clock, reset and DUT signals
+  // ==========================================================================
+
+  logic   clk_i = 1'b0;
+  logic   rst_ni = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  logic         [NUM_CLIENTS-1:0] rd_req_valid;
+  logic         [NUM_CLIENTS-1:0] rd_req_ready;
+  alc_mem_req_t [NUM_CLIENTS-1:0] rd_req;
+  logic         [NUM_CLIENTS-1:0] rd_valid;
+  logic         [NUM_CLIENTS-1:0] rd_ready;
+  alc_rd_beat_t [NUM_CLIENTS-1:0] rd_beat;
+  logic         [NUM_CLIENTS-1:0] wr_req_valid;
+  logic         [NUM_CLIENTS-1:0] wr_req_ready;
+  alc_mem_req_t [NUM_CLIENTS-1:0] wr_req;
+  logic         [NUM_CLIENTS-1:0] wr_valid;
+  logic         [NUM_CLIENTS-1:0] wr_ready;
+  alc_wr_beat_t [NUM_CLIENTS-1:0] wr_beat;
+  logic         [NUM_CLIENTS-1:0] wr_rsp_valid;
+  logic         [NUM_CLIENTS-1:0] wr_rsp_err;
+
+  logic                           awvalid;
+  logic                           awready;
+  logic         [   ALC_ID_W-1:0] awid;
+  logic         [ ADDR_WIDTH-1:0] awaddr;
+  logic         [            7:0] awlen;
+  logic         [            2:0] awsize;
+  logic         [            1:0] awburst;
+  logic         [            3:0] awcache;
+  logic         [            2:0] awprot;
+  logic                           wvalid;
+  logic                           wready;
+  logic         [ ALC_DATA_W-1:0] wdata;
+  logic         [ ALC_STRB_W-1:0] wstrb;
+  logic                           wlast;
+  logic                           bvalid;
+  logic                           bready;
+  logic         [   ALC_ID_W-1:0] bid;
+  logic         [            1:0] bresp;
+  logic                           arvalid;
+  logic                           arready;
+  logic         [   ALC_ID_W-1:0] arid;
+  logic         [ ADDR_WIDTH-1:0] araddr;
+  logic         [            7:0] arlen;
+  logic         [            2:0] arsize;
+  logic         [            1:0] arburst;
+  logic         [            3:0] arcache;
+  logic         [            2:0] arprot;
+  logic                           rvalid;
+  logic                           rready;
+  logic         [   ALC_ID_W-1:0] rid;
+  logic         [ ALC_DATA_W-1:0] rdata;
+  logic         [            1:0] rresp;
+  logic                           rlast;
+
+  alc_dma #(
+    .NUM_CLIENTS(NUM_CLIENTS),
+    .ADDR_WIDTH (ADDR_WIDTH)
+  ) u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rd_req_valid_i (rd_req_valid),
+    .rd_req_ready_o (rd_req_ready),
+    .rd_req_i       (rd_req),
+    .rd_valid_o     (rd_valid),
+    .rd_ready_i     (rd_ready),
+    .rd_beat_o      (rd_beat),
+    .wr_req_valid_i (wr_req_valid),
+    .wr_req_ready_o (wr_req_ready),
+    .wr_req_i       (wr_req),
+    .wr_valid_i     (wr_valid),
+    .wr_ready_o     (wr_ready),
+    .wr_beat_i      (wr_beat),
+    .wr_rsp_valid_o (wr_rsp_valid),
+    .wr_rsp_err_o   (wr_rsp_err),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awcache_o(awcache),
+    .m_axi_awprot_o (awprot),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_wdata_o  (wdata),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arcache_o(arcache),
+    .m_axi_arprot_o (arprot),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast)
+  );
+
+  // ==========================================================================
+  // Models, stepped on every rising edge
+  // ==========================================================================
+
+  tb_cfg     cfg;
+  tb_axi_mem mem;
+  tb_client  clients        [NUM_CLIENTS];
+  bit        running = 1'b0;
+  longint    rready_low = 0;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (running) begin
+      if (!rready || !bready) rready_low++;
+
+      mem.arvalid = arvalid;
+      mem.arid    = arid;
+      mem.araddr  = longint'(araddr);
+      mem.arlen   = arlen;
+      mem.arsize  = arsize;
+      mem.arburst = arburst;
+      mem.arcache = arcache;
+      mem.arprot  = arprot;
+      mem.rready  = rready;
+      mem.awvalid = awvalid;
+      mem.awid    = awid;
+      mem.awaddr  = longint'(awaddr);
+      mem.awlen   = awlen;
+      mem.awsize  = awsize;
+      mem.awburst = awburst;
+      mem.awcache = awcache;
+      mem.awprot  = awprot;
+      mem.wvalid  = wvalid;
+      mem.wdata   = wdata;
+      mem.wstrb   = wstrb;
+      mem.wlast   = wlast;
+      mem.bready  = bready;
+      mem.step(cycle);
+
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        clients[c].rd_req_ready = rd_req_ready[c];
+        clients[c].rd_valid     = rd_valid[c];
+        clients[c].rd_beat      = rd_beat[c];
+        clients[c].wr_req_ready = wr_req_ready[c];
+        clients[c].wr_ready     = wr_ready[c];
+        clients[c].wr_rsp_valid = wr_rsp_valid[c];
+        clients[c].wr_rsp_err   = wr_rsp_err[c];
+        clients[c].step();
+      end
+    end
+    drive_outputs();
+  end
+
+  function automatic void drive_outputs();
+    if (!running) begin
+      arready      <= 1'b0;
+      awready      <= 1'b0;
+      wready       <= 1'b0;
+      rvalid       <= 1'b0;
+      bvalid       <= 1'b0;
+      rd_req_valid <= '0;
+      rd_ready     <= '0;
+      wr_req_valid <= '0;
+      wr_valid     <= '0;
+      return;
+    end
+    arready <= mem.arready;
+    awready <= mem.awready;
+    wready  <= mem.wready;
+    rvalid  <= mem.rvalid;
+    rid     <= mem.rid;
+    rdata   <= mem.rdata;
+    rresp   <= mem.rresp;
+    rlast   <= mem.rlast;
+    bvalid  <= mem.bvalid;
+    bid     <= mem.bid;
+    bresp   <= mem.bresp;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      rd_req_valid[c] <= clients[c].rd_req_valid;
+      rd_req[c]       <= clients[c].rd_req;
+      rd_ready[c]     <= clients[c].rd_ready;
+      wr_req_valid[c] <= clients[c].wr_req_valid;
+      wr_req[c]       <= clients[c].wr_req;
+      wr_valid[c]     <= clients[c].wr_valid;
+      wr_beat[c]      <= clients[c].wr_beat;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+
+  longint start_cycle;
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk_i);
+  endtask
+
+  function automatic bit all_done();
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (!clients[c].done()) return 1'b0;
+    end
+    return mem.idle();
+  endfunction
+
+  task automatic wait_done(string what);
+    while (!all_done()) begin
+      @(posedge clk_i);
+      if (cycle - start_cycle > WatchdogCycles) begin
+        tb_error($sformatf("%s: watchdog after %0d cycles", what, WatchdogCycles));
+        for (int c = 0; c < NUM_CLIENTS; c++) begin
+          $display("  client %0d: reads %0d/%0d writes %0d/%0d", c, clients[c].rd_done,
+                   clients[c].rd_total, clients[c].wr_done, clients[c].wr_total);
+        end
+        finish();
+      end
+    end
+  endtask
+
+  function automatic longint others_beats(int unsigned skip);
+    longint sum;
+    sum = 0;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (c != int'(skip)) sum += clients[c].rd_beats;
+    end
+    return sum;
+  endfunction
+
+  string test_name;
+
+  function automatic void finish();
+    if (rready_low != 0) begin
+      tb_error($sformatf("RREADY or BREADY low for %0d cycles out of reset", rready_low));
+    end
+    if (error_count == 0) begin
+      $display("PASS tb_dma %s clients %0d", test_name, NUM_CLIENTS);
+      $finish;
+    end else begin
+      $display("FAIL tb_dma %s clients %0d: %0d errors", test_name, NUM_CLIENTS, error_count);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  task automatic reset_and_start(longint unsigned seed);
+    mem = new(cfg, seed);
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c] = new(c, cfg, seed);
+    end
+    running = 1'b0;
+    rst_ni  = 1'b0;
+    wait_cycles(5);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    wait_cycles(2);
+    running     = 1'b1;
+    start_cycle = cycle;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // mixed traffic with random latency, backpressure, reordering and errors
+  task automatic test_random(longint unsigned seed);
+    tb_rng rng;
+    int unsigned reads;
+    int unsigned writes;
+    rng                 = new(seed ^ 64'hC0FFEE);
+    cfg                 = new();
+    cfg.addr_width      = ADDR_WIDTH;
+    cfg.lat_min         = rng.range(1, 20);
+    cfg.lat_max         = rng.range(40, 300);
+    cfg.ar_ready_pct    = rng.range(30, 100);
+    cfg.aw_ready_pct    = rng.range(30, 100);
+    cfg.w_ready_pct     = rng.range(30, 100);
+    cfg.r_valid_pct     = rng.range(40, 100);
+    cfg.b_valid_pct     = rng.range(40, 100);
+    cfg.reorder         = 1'b1;
+    cfg.rd_err_permille = 40;
+    cfg.wr_err_permille = 80;
+    reset_and_start(seed);
+    reads  = (NUM_CLIENTS > 8) ? 30 : 80;
+    writes = (NUM_CLIENTS > 8) ? 20 : 50;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c].rd_req_pct   = rng.range(5, 100);
+      clients[c].wr_req_pct   = rng.range(5, 100);
+      clients[c].rd_ready_pct = rng.range(20, 100);
+      clients[c].add_work(reads, writes);
+    end
+    wait_done("random");
+    begin
+      longint rd_errors;
+      longint wr_errors;
+      rd_errors = 0;
+      wr_errors = 0;
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        rd_errors += clients[c].rd_errors;
+        wr_errors += clients[c].wr_errors;
+      end
+      $display("random seed %0d: %0d cycles, %0d read and %0d write beats", seed,
+               cycle - start_cycle, mem.r_beats, mem.w_beats);
+      $display("  errors delivered %0d on reads and %0d on writes", rd_errors, wr_errors);
+      $display("  outstanding at most %0d reads and %0d writes", mem.rd_outstanding_max,
+               mem.wr_outstanding_max);
+      $display("  %0d W beats ahead of their AW", mem.w_early);
+      if (rd_errors == 0 || wr_errors == 0) tb_error("no error response was exercised");
+    end
+  endtask
+
+  // full bursts at a fixed 200-cycle latency with no backpressure
+  task automatic test_throughput();
+    longint beats_start;
+    longint window_start;
+    real    rate;
+    cfg = new();
+    cfg.addr_width = ADDR_WIDTH;
+    cfg.lat_min    = 200;
+    cfg.lat_max    = 200;
+    cfg.reorder    = 1'b0;
+    reset_and_start(7);
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c].full_bursts = 1'b1;
+      clients[c].rd_req_pct  = 100;
+      clients[c].add_work(2000, 0);
+    end
+    wait_cycles(1000);
+    beats_start  = mem.r_beats;
+    window_start = cycle;
+    wait_cycles(4000);
+    rate = real'(mem.r_beats - beats_start) / real'(cycle - window_start);
+    $display("read throughput at 200-cycle latency: %0.3f beats per clock", rate);
+    $display("  %0d reads outstanding at most", mem.rd_outstanding_max);
+    if (rate < 0.95) tb_error($sformatf("read throughput %0.3f below 0.95", rate));
+    if (mem.rd_outstanding_max != ALC_MAX_RD_OUT) begin
+      tb_error($sformatf(
+               "%0d reads outstanding at most, expected %0d", mem.rd_outstanding_max, ALC_MAX_RD_OUT
+               ));
+    end
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c].rd_total = clients[c].rd_issued + (clients[c].rd_req_valid ? 1 : 0);
+    end
+    wait_done("throughput");
+
+    // A single client has one output register, so half a beat per clock.
+    clients[0].add_work(2000, 0);
+    wait_cycles(1000);
+    beats_start  = mem.r_beats;
+    window_start = cycle;
+    wait_cycles(2000);
+    rate = real'(mem.r_beats - beats_start) / real'(cycle - window_start);
+    $display("read throughput of one client: %0.3f beats per clock", rate);
+    if (rate < 0.45) tb_error($sformatf("one client read throughput %0.3f below 0.45", rate));
+    clients[0].rd_total = clients[0].rd_issued + (clients[0].rd_req_valid ? 1 : 0);
+    wait_done("one client throughput");
+
+    // Writes are bound by eight bursts outstanding, 8 x 16 beats per
+    // 200-cycle response latency plus the burst itself.
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c].wr_req_pct = 100;
+      clients[c].add_work(0, 2000);
+    end
+    wait_cycles(1000);
+    beats_start  = mem.w_beats;
+    window_start = cycle;
+    wait_cycles(4000);
+    rate = real'(mem.w_beats - beats_start) / real'(cycle - window_start);
+    $display("write throughput at 200-cycle latency: %0.3f beats per clock", rate);
+    $display("  %0d writes outstanding at most", mem.wr_outstanding_max);
+    if (rate < 0.55) tb_error($sformatf("write throughput %0.3f below 0.55", rate));
+    if (mem.wr_outstanding_max != ALC_MAX_WR_OUT) begin
+      tb_error(
+          $sformatf(
+          "%0d writes outstanding at most, expected %0d", mem.wr_outstanding_max, ALC_MAX_WR_OUT));
+    end
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      clients[c].wr_total = clients[c].wr_issued + (clients[c].wr_req_valid ? 1 : 0);
+    end
+    wait_done("write throughput");
+  endtask
+
+  // One client stops taking data while the others read. Saturating traffic
+  // at a short latency shows that no beat of theirs waits behind the stalled
+  // client. At 200 cycles, a demand of 0.4 beats per clock must be carried in
+  // full by the slots left to them, and saturating traffic keeps at least
+  // half its rate because the stalled client holds no more than half the
+  // slots.
+  task automatic test_stall(int unsigned lat_min, int unsigned lat_max, int unsigned interval,
+                            real min_ratio);
+    longint base_beats;
+    longint base_cycles;
+    longint stall_beats;
+    longint stall_cycles;
+    longint mark;
+    longint held;
+    real    base_rate;
+    real    stall_rate;
+    cfg = new();
+    cfg.addr_width = ADDR_WIDTH;
+    cfg.lat_min    = lat_min;
+    cfg.lat_max    = lat_max;
+    cfg.reorder    = 1'b1;
+    reset_and_start(11 + interval);
+    for (int c = 1; c < NUM_CLIENTS; c++) begin
+      clients[c].full_bursts = 1'b1;
+      clients[c].rd_req_pct  = 100;
+      clients[c].rd_interval = interval;
+      clients[c].rd_wait     = (interval * c) / NUM_CLIENTS;
+      clients[c].add_work(100000, 0);
+    end
+
+    // baseline with client 0 idle
+    wait_cycles(1000);
+    mark = others_beats(0);
+    base_cycles = cycle;
+    wait_cycles(4000);
+    base_beats             = others_beats(0) - mark;
+    base_cycles            = cycle - base_cycles;
+
+    // client 0 fills its slots and holds rd_ready low
+    clients[0].stall       = 1'b1;
+    clients[0].full_bursts = 1'b1;
+    clients[0].rd_req_pct  = 100;
+    clients[0].add_work(12, 0);
+    wait_cycles(1000);
+    held = mem.r_beats_id[0];
+    if (clients[0].rd_beats != 0 || held == 0) begin
+      tb_error($sformatf("stalled client took %0d beats, %0d arrived", clients[0].rd_beats, held));
+    end
+    mark = others_beats(0);
+    stall_cycles = cycle;
+    wait_cycles(4000);
+    stall_beats = others_beats(0) - mark;
+    stall_cycles = cycle - stall_cycles;
+
+    base_rate = real'(base_beats) / real'(base_cycles);
+    stall_rate = real'(stall_beats) / real'(stall_cycles);
+    $display("latency %0d..%0d: other clients %0.3f beats per clock alone, %0.3f stalled", lat_min,
+             lat_max, base_rate, stall_rate);
+    $display("  stalled client holds %0d beats", held);
+    if (stall_rate < min_ratio * base_rate) begin
+      tb_error($sformatf("stalled client slowed the others below %0.2f of their rate", min_ratio));
+    end
+
+    // release and drain
+    clients[0].stall = 1'b0;
+    for (int c = 1; c < NUM_CLIENTS; c++) begin
+      clients[c].rd_total = clients[c].rd_issued + (clients[c].rd_req_valid ? 1 : 0);
+    end
+    wait_done("stall");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    cfg = new();
+    case (test_name)
+      "random": begin
+        test_name = $sformatf("random seed %0d", seed);
+        test_random(seed);
+      end
+      "throughput": test_throughput();
+      "stall": begin
+        test_stall(20, 60, 0, 0.95);
+        test_stall(200, 200, 40 * (NUM_CLIENTS - 1), 0.95);
+        test_stall(200, 200, 0, 0.5);
+      end
+      default:      tb_error($sformatf("unknown test %s", test_name));
+    endcase
+    if (mem != null && mem.idle() == 0) tb_error("memory model not idle at the end");
+    finish();
+  end
+
+endmodule

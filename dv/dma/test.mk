@@ -1,0 +1,29 @@
+# ============================================================================
+# test.mk : alc_dma unit testbench builds and runs
+# ============================================================================
+
+.PHONY: test-dma
+
+test-dma:
+	@set -e; out=$(or $(BUILD),build)/dma; mkdir -p $$out; \
+	srcs="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1r1w.sv \
+	  rtl/alc_dma_rd.sv rtl/alc_dma_wr.sv rtl/alc_dma.sv dv/dma/tb_dma_pkg.sv dv/dma/tb_dma.sv"; \
+	for n in 5 17; do \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	    -Irtl --top-module tb_dma -GNUM_CLIENTS=$$n -CFLAGS -O1 \
+	    --Mdir $$out/n$$n -o tb_dma $$srcs > $$out/n$$n.build.log 2>&1 \
+	    || { tail -n 30 $$out/n$$n.build.log; exit 1; }; \
+	done; \
+	fail=0; \
+	for n in 5 17; do \
+	  for args in "+TEST=random +SEED=1" "+TEST=random +SEED=2" "+TEST=random +SEED=3" \
+	              "+TEST=throughput" "+TEST=stall"; do \
+	    log=$$out/n$$n.$$(echo $$args | sed 's/+TEST=//; s/ +SEED=/_/').log; \
+	    if $$out/n$$n/tb_dma $$args > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	      grep -E '^(PASS|read throughput|write throughput|latency|random seed)' $$log; \
+	    else \
+	      tail -n 20 $$log; echo "FAIL tb_dma $$args clients $$n"; fail=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$fail

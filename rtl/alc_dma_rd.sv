@@ -1,0 +1,460 @@
+// ============================================================================
+// alc_dma_rd.sv : AXI4 read engine with shared reorder buffer
+// ============================================================================
+
+`include "alc_assert.svh"
+
+module alc_dma_rd
+  import alc_pkg::*;
+#(
+  parameter  int unsigned NUM_CLIENTS  = ALC_NUM_CLIENTS,
+  parameter  int unsigned ADDR_WIDTH   = 40,
+  parameter  int unsigned CLIENT_SLOTS = 8,
+  localparam int unsigned ClientWidth = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input  logic         [NUM_CLIENTS-1:0] rd_req_valid_i,
+  output logic         [NUM_CLIENTS-1:0] rd_req_ready_o,
+  input  alc_mem_req_t [NUM_CLIENTS-1:0] rd_req_i,
+  output logic         [NUM_CLIENTS-1:0] rd_valid_o,
+  input  logic         [NUM_CLIENTS-1:0] rd_ready_i,
+  output alc_rd_beat_t [NUM_CLIENTS-1:0] rd_beat_o,
+
+  output logic                  m_axi_arvalid_o,
+  input  logic                  m_axi_arready_i,
+  output logic [  ALC_ID_W-1:0] m_axi_arid_o,
+  output logic [ADDR_WIDTH-1:0] m_axi_araddr_o,
+  output logic [           7:0] m_axi_arlen_o,
+  output logic [           2:0] m_axi_arsize_o,
+  output logic [           1:0] m_axi_arburst_o,
+  output logic [           3:0] m_axi_arcache_o,
+  output logic [           2:0] m_axi_arprot_o,
+  input  logic                  m_axi_rvalid_i,
+  output logic                  m_axi_rready_o,
+  input  logic [  ALC_ID_W-1:0] m_axi_rid_i,
+  input  logic [ALC_DATA_W-1:0] m_axi_rdata_i,
+  input  logic [           1:0] m_axi_rresp_i,
+  input  logic                  m_axi_rlast_i
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned NumSlots         = ALC_MAX_RD_OUT;
+  localparam int unsigned SlotWidth        = $clog2(NumSlots);
+  localparam int unsigned BeatWidth        = ALC_LEN_W;
+  localparam int unsigned CountWidth       = BeatWidth + 1;
+  localparam int unsigned QueueWidth       = $clog2(CLIENT_SLOTS);
+  localparam int unsigned QueuePtrWidth    = QueueWidth + 1;
+  localparam int unsigned OutstandingWidth = $clog2(NumSlots + 1);
+  localparam int unsigned BufferDepth      = NumSlots * ALC_MAX_BEATS;
+  localparam int unsigned BufferWidth      = ALC_DATA_W + 1;
+  localparam int unsigned ArWidth          = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
+
+  // One output register per client, so a client takes at most one beat
+  // every two cycles and the buffer port serves other clients in between.
+  localparam int unsigned OutDepth         = 1;
+  localparam int unsigned OutCountWidth    = $clog2(OutDepth + 1);
+
+  localparam logic [2:0] AxiSize16    = 3'd4;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCache     = 4'b0011;
+  localparam logic [2:0] AxiProt      = 3'b000;
+  localparam logic [1:0] AxiRespOkay  = 2'b00;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
+
+  typedef struct packed {
+    logic [ALC_ID_W-1:0]   id;
+    logic [ADDR_WIDTH-1:0] addr;
+    logic [ALC_LEN_W-1:0]  len;
+  } ar_entry_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  // slot table
+  logic         [        NumSlots-1:0]                   slot_busy_q;
+  logic         [        NumSlots-1:0]                   slot_busy_d;
+  logic         [        NumSlots-1:0][   BeatWidth-1:0] slot_len_q;
+  logic         [        NumSlots-1:0][  CountWidth-1:0] slot_rcv_q;
+  logic         [        NumSlots-1:0][   BeatWidth-1:0] slot_iss_q;
+
+  // per-client slot queues in request order
+  slot_t        [     NUM_CLIENTS-1:0][CLIENT_SLOTS-1:0] queue_q;
+  queue_ptr_t   [     NUM_CLIENTS-1:0]                   alloc_ptr_q;
+  queue_ptr_t   [     NUM_CLIENTS-1:0]                   rx_ptr_q;
+  queue_ptr_t   [     NUM_CLIENTS-1:0]                   dlv_ptr_q;
+  logic         [     NUM_CLIENTS-1:0][   BeatWidth-1:0] rx_beat_q;
+
+  logic         [OutstandingWidth-1:0]                   outstanding_q;
+
+  // ==========================================================================
+  // Request arbitration and slot allocation
+  // ==========================================================================
+
+  logic         [     NUM_CLIENTS-1:0]                   req_eligible;
+  logic         [     NUM_CLIENTS-1:0]                   req_grant;
+  logic         [     ClientWidth-1:0]                   req_client;
+  logic                                                  req_any;
+  logic                                                  req_take;
+  logic                                                  slot_free_any;
+  slot_t                                                 slot_free_idx;
+  logic                                                  ar_push_ready;
+  alc_mem_req_t                                          req_sel;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      req_eligible[c] = rd_req_valid_i[c] &&
+                        ((alloc_ptr_q[c] - dlv_ptr_q[c]) != queue_ptr_t'(CLIENT_SLOTS));
+    end
+  end
+
+  alc_rr_arb #(
+    .NUM(NUM_CLIENTS)
+  ) u_req_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (req_eligible),
+    .advance_i    (req_take),
+    .grant_o      (req_grant),
+    .grant_idx_o  (req_client),
+    .grant_valid_o(req_any)
+  );
+
+  // lowest free slot
+  always_comb begin
+    slot_free_any = 1'b0;
+    slot_free_idx = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) begin
+        slot_free_any = 1'b1;
+        slot_free_idx = slot_t'(s);
+      end
+    end
+  end
+
+  assign req_take       = req_any && slot_free_any && ar_push_ready;
+  assign req_sel        = rd_req_i[req_client];
+  assign rd_req_ready_o = req_take ? req_grant : '0;
+
+  // ==========================================================================
+  // AR channel
+  // ==========================================================================
+
+  ar_entry_t ar_push_entry;
+  ar_entry_t ar_head;
+  logic      ar_valid;
+
+  assign ar_push_entry.id   = ALC_ID_W'(req_client);
+  assign ar_push_entry.addr = req_sel.addr[ADDR_WIDTH-1:0];
+  assign ar_push_entry.len  = req_sel.len;
+
+  alc_fifo #(
+    .WIDTH(ArWidth),
+    .DEPTH(2)
+  ) u_ar_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (req_take),
+    .in_ready_o (ar_push_ready),
+    .in_data_i  (ar_push_entry),
+    .out_valid_o(ar_valid),
+    .out_ready_i(m_axi_arready_i),
+    .out_data_o (ar_head),
+    // verilator lint_off PINCONNECTEMPTY
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign m_axi_arvalid_o = ar_valid;
+  assign m_axi_arid_o    = ar_head.id;
+  assign m_axi_araddr_o  = ar_head.addr;
+  assign m_axi_arlen_o   = 8'(ar_head.len);
+  assign m_axi_arsize_o  = AxiSize16;
+  assign m_axi_arburst_o = AxiBurstIncr;
+  assign m_axi_arcache_o = AxiCache;
+  assign m_axi_arprot_o  = AxiProt;
+
+  // ==========================================================================
+  // R channel into the reorder buffer
+  // ==========================================================================
+
+  logic                    rready_q;
+  logic                    r_valid_q;
+  logic  [   ALC_ID_W-1:0] r_id_q;
+  logic  [ ALC_DATA_W-1:0] r_data_q;
+  logic                    r_err_q;
+  logic                    r_last_q;
+  logic  [ClientWidth-1:0] r_client;
+  slot_t                   r_slot;
+  logic  [  BeatWidth-1:0] r_beat;
+  logic                    r_end;
+
+  assign m_axi_rready_o = rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q  <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      rready_q  <= 1'b1;
+      r_valid_q <= m_axi_rvalid_i && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i) begin
+      r_id_q   <= m_axi_rid_i;
+      r_data_q <= m_axi_rdata_i;
+      r_err_q  <= (m_axi_rresp_i != AxiRespOkay);
+      r_last_q <= m_axi_rlast_i;
+    end
+  end
+
+  assign r_client = r_id_q[ClientWidth-1:0];
+  assign r_slot   = queue_q[r_client][rx_ptr_q[r_client][QueueWidth-1:0]];
+  assign r_beat   = rx_beat_q[r_client];
+  assign r_end    = (r_beat == slot_len_q[r_slot]);
+
+  // ==========================================================================
+  // Delivery arbitration
+  // ==========================================================================
+
+  logic  [NUM_CLIENTS-1:0]                    dlv_eligible;
+  slot_t [NUM_CLIENTS-1:0]                    dlv_head;
+  logic  [NUM_CLIENTS-1:0][OutCountWidth-1:0] out_count;
+  logic  [NUM_CLIENTS-1:0]                    out_pop;
+  logic  [ClientWidth-1:0]                    dlv_client;
+  logic                                       dlv_any;
+  slot_t                                      dlv_slot;
+  logic                                       dlv_end;
+
+  logic                                       pipe_valid_q;
+  logic  [ClientWidth-1:0]                    pipe_client_q;
+  logic                                       pipe_last_q;
+
+  // A beat is issued only if the client's output FIFO can take it when it
+  // leaves the RAM a cycle later, counting the beat already in flight.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      logic                   queued;
+      logic                   arrived;
+      logic                   landing;
+      logic [OutCountWidth:0] occupancy;
+      dlv_head[c] = queue_q[c][dlv_ptr_q[c][QueueWidth-1:0]];
+      queued = (dlv_ptr_q[c] != alloc_ptr_q[c]);
+      arrived = ({1'b0, slot_iss_q[dlv_head[c]]} < slot_rcv_q[dlv_head[c]]);
+      landing = pipe_valid_q && (pipe_client_q == ClientWidth'(c));
+      out_pop[c] = rd_valid_o[c] && rd_ready_i[c];
+      occupancy       = {1'b0, out_count[c]} + (OutCountWidth + 1)'(landing) -
+                        (OutCountWidth + 1)'(out_pop[c]);
+      dlv_eligible[c] = queued && arrived && (occupancy < (OutCountWidth + 1)'(OutDepth));
+    end
+  end
+
+  alc_rr_arb #(
+    .NUM(NUM_CLIENTS)
+  ) u_dlv_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (dlv_eligible),
+    .advance_i    (1'b1),
+    // verilator lint_off PINCONNECTEMPTY
+    .grant_o      (),
+    // verilator lint_on PINCONNECTEMPTY
+    .grant_idx_o  (dlv_client),
+    .grant_valid_o(dlv_any)
+  );
+
+  assign dlv_slot = dlv_head[dlv_client];
+  assign dlv_end  = (slot_iss_q[dlv_slot] == slot_len_q[dlv_slot]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q  <= 1'b0;
+      pipe_client_q <= '0;
+      pipe_last_q   <= 1'b0;
+    end else begin
+      pipe_valid_q  <= dlv_any;
+      pipe_client_q <= dlv_client;
+      pipe_last_q   <= dlv_end;
+    end
+  end
+
+  // ==========================================================================
+  // Reorder buffer
+  // ==========================================================================
+
+  logic [BufferWidth-1:0] buf_rdata;
+
+  alc_ram_1r1w #(
+    .DEPTH(BufferDepth),
+    .WIDTH(BufferWidth)
+  ) u_buffer (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (dlv_any),
+    .raddr_i({dlv_slot, slot_iss_q[dlv_slot]}),
+    .rdata_o(buf_rdata),
+    .we_i   (r_valid_q),
+    .waddr_i({r_slot, r_beat}),
+    .wdata_i({r_data_q, r_err_q})
+  );
+
+  // ==========================================================================
+  // Client output FIFOs
+  // ==========================================================================
+
+  alc_rd_beat_t pipe_beat;
+
+  assign pipe_beat.data = buf_rdata[BufferWidth-1:1];
+  assign pipe_beat.last = pipe_last_q;
+  assign pipe_beat.err  = buf_rdata[0];
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_out
+    logic push;
+    logic push_ready;
+
+    assign push = pipe_valid_q && (pipe_client_q == ClientWidth'(c));
+
+    alc_fifo #(
+      .WIDTH($bits(alc_rd_beat_t)),
+      .DEPTH(OutDepth)
+    ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (push),
+      .in_ready_o (push_ready),
+      .in_data_i  (pipe_beat),
+      .out_valid_o(rd_valid_o[c]),
+      .out_ready_i(rd_ready_i[c]),
+      .out_data_o (rd_beat_o[c]),
+      .count_o    (out_count[c])
+    );
+
+    `ALC_ASSERT_IMPLY(a_out_push_room, push, push_ready)
+  end
+
+  // ==========================================================================
+  // Slot table and queue pointers
+  // ==========================================================================
+
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    if (req_take) begin
+      slot_busy_d[slot_free_idx] = 1'b1;
+    end
+    if (dlv_any && dlv_end) begin
+      slot_busy_d[dlv_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= '0;
+      slot_len_q    <= '0;
+      slot_rcv_q    <= '0;
+      slot_iss_q    <= '0;
+      queue_q       <= '0;
+      alloc_ptr_q   <= '0;
+      rx_ptr_q      <= '0;
+      dlv_ptr_q     <= '0;
+      rx_beat_q     <= '0;
+      outstanding_q <= '0;
+    end else begin
+      slot_busy_q <= slot_busy_d;
+
+      // allocation
+      if (req_take) begin
+        slot_len_q[slot_free_idx] <= req_sel.len;
+        slot_rcv_q[slot_free_idx] <= '0;
+        slot_iss_q[slot_free_idx] <= '0;
+        queue_q[req_client][alloc_ptr_q[req_client][QueueWidth-1:0]] <= slot_free_idx;
+        alloc_ptr_q[req_client] <= alloc_ptr_q[req_client] + 1'b1;
+      end
+
+      // arrival
+      if (r_valid_q) begin
+        slot_rcv_q[r_slot] <= slot_rcv_q[r_slot] + 1'b1;
+        if (r_end) begin
+          rx_beat_q[r_client] <= '0;
+          rx_ptr_q[r_client]  <= rx_ptr_q[r_client] + 1'b1;
+        end else begin
+          rx_beat_q[r_client] <= r_beat + 1'b1;
+        end
+      end
+
+      // delivery
+      if (dlv_any) begin
+        slot_iss_q[dlv_slot] <= slot_iss_q[dlv_slot] + 1'b1;
+        if (dlv_end) begin
+          dlv_ptr_q[dlv_client] <= dlv_ptr_q[dlv_client] + 1'b1;
+        end
+      end
+
+      outstanding_q <= outstanding_q + OutstandingWidth'(req_take) -
+                       OutstandingWidth'(r_valid_q && r_end);
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  if (CLIENT_SLOTS < 2 || CLIENT_SLOTS > NumSlots || (1 << QueueWidth) != CLIENT_SLOTS)
+  begin : g_bad_client_slots
+    $error("CLIENT_SLOTS must be a power of two from 2 to %0d", NumSlots);
+  end
+
+  `ALC_ASSERT_HANDSHAKE(a_ar_hold, m_axi_arvalid_o, m_axi_arready_i, ar_head)
+  `ALC_ASSERT_IMPLY(a_ar_4kb, m_axi_arvalid_o,
+                    {1'b0, m_axi_araddr_o[11:4]} + 9'(m_axi_arlen_o) < 9'd256)
+  `ALC_ASSERT_IMPLY(a_ar_aligned, m_axi_arvalid_o, m_axi_araddr_o[3:0] == 4'd0)
+  `ALC_ASSERT_IMPLY(a_r_never_waits, m_axi_rvalid_i, m_axi_rready_o)
+  `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(ALC_MAX_RD_OUT))
+  `ALC_ASSERT_IMPLY(a_alloc_free_slot, req_take, !slot_busy_q[slot_free_idx])
+  `ALC_ASSERT_IMPLY(a_r_expected, r_valid_q,
+                    int'(r_id_q) < NUM_CLIENTS && rx_ptr_q[r_client] != alloc_ptr_q[r_client])
+  `ALC_ASSERT_IMPLY(a_r_slot_owned, r_valid_q,
+                    slot_busy_q[r_slot] && slot_rcv_q[r_slot] <= CountWidth'(slot_len_q[r_slot]))
+  `ALC_ASSERT_IMPLY(a_r_last_match, r_valid_q, r_last_q == r_end)
+  `ALC_ASSERT_IMPLY(
+      a_dlv_slot_owned, dlv_any,
+      slot_busy_q[dlv_slot] && CountWidth'(slot_iss_q[dlv_slot]) < slot_rcv_q[dlv_slot])
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
+    `ALC_ASSERT_HANDSHAKE(a_req_hold, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c])
+    `ALC_ASSERT_IMPLY(a_req_4kb, rd_req_valid_i[c],
+                      {1'b0, rd_req_i[c].addr[11:4]} + 9'(rd_req_i[c].len) < 9'd256)
+    `ALC_ASSERT_IMPLY(a_req_aligned, rd_req_valid_i[c], rd_req_i[c].addr[3:0] == 4'd0)
+    `ALC_ASSERT(a_queue_range, (alloc_ptr_q[c] - dlv_ptr_q[c]) <= queue_ptr_t'(CLIENT_SLOTS))
+    `ALC_ASSERT(a_rx_order, (rx_ptr_q[c] - dlv_ptr_q[c]) <= (alloc_ptr_q[c] - dlv_ptr_q[c]))
+  end
+
+`ifndef SYNTHESIS
+  // Owner and queue position of every slot, kept only to check that each
+  // client is served from its own queue in request order.
+  logic       [NumSlots-1:0][ClientWidth-1:0] slot_owner_q;
+  queue_ptr_t [NumSlots-1:0]                  slot_seq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      slot_owner_q[slot_free_idx] <= req_client;
+      slot_seq_q[slot_free_idx]   <= alloc_ptr_q[req_client];
+    end
+  end
+
+  `ALC_ASSERT_IMPLY(a_r_order, r_valid_q,
+                    slot_owner_q[r_slot] == r_client && slot_seq_q[r_slot] == rx_ptr_q[r_client])
+  `ALC_ASSERT_IMPLY(
+      a_dlv_order, dlv_any,
+      slot_owner_q[dlv_slot] == dlv_client && slot_seq_q[dlv_slot] == dlv_ptr_q[dlv_client])
+`endif
+
+endmodule
