@@ -59,7 +59,7 @@ module alc_fifo #(
     end
   end
 
-  `ALC_ASSERT(a_fifo_count_range, count_q <= CountWidth'(DEPTH))
+  `ALC_ASSERT_IMPLY(a_fifo_no_overflow, count_q == CountWidth'(DEPTH), !push)
   `ALC_ASSERT_HANDSHAKE(a_fifo_out_hold, out_valid_o, out_ready_i, out_data_o)
 
 endmodule

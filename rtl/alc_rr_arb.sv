@@ -22,12 +22,12 @@ module alc_rr_arb #(
   // first requester at or after the pointer
   always_comb begin
     logic found;
-    int unsigned cand;
+    logic [IdxWidth-1:0] cand;
     found       = 1'b0;
     grant_o     = '0;
     grant_idx_o = '0;
     for (int unsigned offset = 0; offset < NUM; offset++) begin
-      cand = (int'(next_q) + offset) % NUM;
+      cand = IdxWidth'((int'(next_q) + offset) % NUM);
       if (!found && req_i[cand]) begin
         found             = 1'b1;
         grant_o[cand]     = 1'b1;

@@ -1,0 +1,3 @@
+-F alc.f
+-GNUM_CORES=4
+-GMAX_COUPLES=512
