@@ -47,6 +47,7 @@ elab:
 # ----------------------------------------------------------------------------
 
 -include $(wildcard dv/*/test.mk)
+-include dv/py/accuracy.mk
 
 test:
 	@pass=0; fail=0; known=0; failed=""; \
