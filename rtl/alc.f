@@ -20,6 +20,7 @@ alc_perm.sv
 alc_acs.sv
 alc_ext.sv
 alc_siso.sv
+alc_core_crc.sv
 alc_core_fetch.sv
 alc_core_ctrl.sv
 alc_core.sv

@@ -30,6 +30,9 @@ module alc_core
   input  logic           load_done_i,
   input  alc_status_e    load_status_i,
 
+  // abort, one level per half
+  input logic [1:0] abort_i,
+
   // decision writes
   output logic                         hi_start_o,
   output logic                         hi_dec2_o,
@@ -77,11 +80,18 @@ module alc_core
   localparam int unsigned AddrWidth = $clog2(MAX_COUPLES);
   localparam int unsigned ExtWidth = 3 * ALC_LLR_W;
   localparam int unsigned DecWidth = 2;
+  localparam int unsigned RowCouples = 8;
+  localparam int unsigned RowDepth = MAX_COUPLES / RowCouples;
+  localparam int unsigned RowWidth = $clog2(RowDepth);
+  localparam int unsigned BankWidth = $clog2(RowCouples);
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [ExtWidth-1:0] ext_word_t;
   typedef logic [DecWidth-1:0] dec_bits_t;
   typedef logic [ALC_HALF_W-1:0] half_iter_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [2*RowCouples-1:0] row_bits_t;
 
   // ==========================================================================
   // Half ownership and sequencing
@@ -102,6 +112,17 @@ module alc_core
   logic                            wb_valid_q;
   logic                            check_valid_q;
   logic                            changed_q;
+  logic                            hi_cancel;
+  logic                            hi_hold;
+  logic                            siso_idle;
+  logic                            fetch_busy;
+  logic                            fetch_idle;
+  logic                            crc_start;
+  logic                            crc_stop;
+  logic                            crc_busy;
+  logic                            crc_hold;
+  logic                            crc_done;
+  logic                            crc_pass;
 
   alc_core_ctrl u_ctrl (
     .clk_i             (clk_i),
@@ -117,6 +138,7 @@ module alc_core
     .load_we_i         (load_we_i),
     .load_done_i       (load_done_i),
     .load_status_i     (load_status_i),
+    .abort_i           (abort_i),
     .drain_valid_o     (drain_valid_o),
     .drain_ready_i     (drain_ready_i),
     .drain_ctx_o       (drain_ctx_o),
@@ -134,9 +156,19 @@ module alc_core
     .hi_last_o         (hi_last),
     .hi_dec2_o         (hi_dec2),
     .half_iter_o       (half_iter),
+    .hi_cancel_o       (hi_cancel),
+    .hi_hold_o         (hi_hold),
     .siso_done_i       (siso_done),
+    .engine_idle_i     (siso_idle && fetch_idle),
     .pipe_busy_i       (siso_out_valid || wb_valid_q || check_valid_q),
-    .changed_i         (changed_q)
+    .pipe_tail_i       (check_valid_q && !wb_valid_q && !siso_out_valid),
+    .changed_i         (changed_q),
+    .crc_start_o       (crc_start),
+    .crc_stop_o        (crc_stop),
+    .crc_busy_i        (crc_busy),
+    .crc_hold_i        (crc_hold),
+    .crc_done_i        (crc_done),
+    .crc_pass_i        (crc_pass)
   );
 
   // ==========================================================================
@@ -154,7 +186,6 @@ module alc_core
   alc_sys_word_t  fetch_sys_rdata;
   alc_par2_word_t fetch_par2_rdata;
   ext_word_t      fetch_ext_rdata;
-  logic           fetch_busy;
 
   logic           siso_in_valid;
   logic           siso_in_ready;
@@ -175,6 +206,7 @@ module alc_core
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .start_i     (hi_start),
+    .cancel_i    (hi_cancel),
     .dec2_i      (hi_dec2),
     .first_i     (hi_cfg.first),
     .zero_apr_i  (zero_apr),
@@ -196,7 +228,8 @@ module alc_core
     .in_ready_i  (siso_in_ready),
     .in_step_o   (siso_in_step),
     .in_meta_o   (siso_in_meta),
-    .busy_o      (fetch_busy)
+    .busy_o      (fetch_busy),
+    .idle_o      (fetch_idle)
   );
 
   // ==========================================================================
@@ -209,7 +242,10 @@ module alc_core
     .code_i     (dec_ctx.code),
     .hi_start_i (hi_start),
     .hi_cfg_i   (hi_cfg),
+    .hi_hold_i  (hi_hold),
+    .hi_cancel_i(hi_cancel),
     .hi_done_o  (siso_done),
+    .idle_o     (siso_idle),
     .in_valid_i (siso_in_valid),
     .in_ready_o (siso_in_ready),
     .in_step_i  (siso_in_step),
@@ -341,8 +377,10 @@ module alc_core
   // ==========================================================================
 
   // Each half has one input RAM pair and two decision copies. Both copies
-  // take every decision write, copy 0 serves the change count and the
-  // natural drain stream, and copy 1 the interleaved drain stream.
+  // take every decision write. Copy 0 serves the change count, the CRC pass
+  // and the natural drain stream, and copy 1 the interleaved drain stream.
+  // Copy 0 is split into RowCouples banks, so the CRC pass reads a row of
+  // RowCouples couples per cycle.
   logic       drain_rd_q;
   alc_index_t drain_nat_addr_q;
   addr_t      drain_int_addr_q;
@@ -365,20 +403,28 @@ module alc_core
   alc_par2_word_t par2_rdata[NumHalves];
   dec_bits_t      nat_rdata [NumHalves];
   dec_bits_t      int_rdata [NumHalves];
+  row_bits_t      row_rdata [NumHalves];
+  logic           crc_rd;
+  row_t           crc_row;
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
-    logic  loading;
-    logic  decoding;
-    logic  draining;
-    logic  load_access;
-    logic  drain_access;
-    logic  sys_req;
-    logic  par2_req;
+    logic loading;
+    logic decoding;
+    logic draining;
+    logic load_access;
+    logic drain_access;
+    logic sys_req;
+    logic par2_req;
     addr_t sys_addr;
     addr_t par2_addr;
-    logic  dec_we;
-    logic  nat_re;
+    logic dec_we;
+    logic crc_access;
     addr_t nat_raddr;
+    row_t bank_row;
+    bank_t bank_sel;
+    bank_t bank_sel_q;
+
+    logic [RowCouples-1:0][DecWidth-1:0] bank_rdata;
 
     assign loading      = (half_state[half] == ALC_HALF_LOADING) && (load_ptr == 1'(half));
     assign decoding     = (half_state[half] == ALC_HALF_DECODING);
@@ -430,23 +476,45 @@ module alc_core
     );
 
     // decisions
-    assign dec_we    = decoding && wb_valid_q;
-    assign nat_re    = dec_we || drain_access;
-    assign nat_raddr = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
+    assign dec_we     = decoding && wb_valid_q;
+    assign crc_access = decoding && crc_rd;
+    assign nat_raddr  = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
+    assign bank_row   = crc_access ? crc_row : row_t'(nat_raddr >> BankWidth);
+    assign bank_sel   = bank_t'(nat_raddr);
 
-    alc_ram_1r1w #(
-      .DEPTH(MAX_COUPLES),
-      .WIDTH(DecWidth)
-    ) u_nat_dec_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (nat_re),
-      .raddr_i(nat_raddr),
-      .rdata_o(nat_rdata[half]),
-      .we_i   (dec_we),
-      .waddr_i(addr_t'(wb_meta_q.addr)),
-      .wdata_i(wb_bits_q)
-    );
+    for (genvar bank = 0; bank < RowCouples; bank++) begin : g_bank
+      logic bank_re;
+      logic bank_we;
+
+      assign bank_re = crc_access || ((dec_we || drain_access) && (bank_sel == bank_t'(bank)));
+      assign bank_we = dec_we && (bank_t'(wb_meta_q.addr) == bank_t'(bank));
+
+      alc_ram_1r1w #(
+        .DEPTH(RowDepth),
+        .WIDTH(DecWidth)
+      ) u_nat_dec_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (bank_re),
+        .raddr_i(bank_row),
+        .rdata_o(bank_rdata[bank]),
+        .we_i   (bank_we),
+        .waddr_i(row_t'(addr_t'(wb_meta_q.addr) >> BankWidth)),
+        .wdata_i(wb_bits_q)
+      );
+
+      // CRC order is A then B of each couple
+      assign row_rdata[half][2*bank]   = bank_rdata[bank][1];
+      assign row_rdata[half][2*bank+1] = bank_rdata[bank][0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (dec_we || drain_access) begin
+        bank_sel_q <= bank_sel;
+      end
+    end
+
+    assign nat_rdata[half] = bank_rdata[bank_sel_q];
 
     alc_ram_1r1w #(
       .DEPTH(MAX_COUPLES),
@@ -463,7 +531,8 @@ module alc_core
     );
 
     `ALC_ASSERT(a_half_one_owner, $onehot0(
-                {load_access, decoding && (fetch_sys_rd || dec_we), drain_access}))
+                {load_access, decoding && (fetch_sys_rd || dec_we || crc_rd), drain_access}))
+    `ALC_ASSERT(a_half_crc_alone, !(crc_access && dec_we))
     `ALC_ASSERT_IMPLY(a_half_load_owner, load_we_i && (load_ptr == 1'(half)),
                       half_state[half] == ALC_HALF_LOADING)
     `ALC_ASSERT_IMPLY(a_half_drain_owner, drain_rd_q && (drain_ptr == 1'(half)),
@@ -474,10 +543,33 @@ module alc_core
   assign fetch_par2_rdata = par2_rdata[dec_ptr];
   assign check_old        = nat_rdata[dec_ptr];
 
-  assign drain_nat_dec_o  = nat_rdata[drain_ptr];
-  assign drain_int_dec_o  = int_rdata[drain_ptr];
-  assign drain_sys_o      = sys_rdata[drain_ptr];
-  assign drain_par2_o     = par2_rdata[drain_ptr];
+  // ==========================================================================
+  // CRC pass
+  // ==========================================================================
+
+  alc_core_crc #(
+    .MAX_COUPLES(MAX_COUPLES),
+    .ROW_COUPLES(RowCouples)
+  ) u_crc_pass (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(crc_start),
+    .stop_i (crc_stop),
+    .n_i    (dec_ctx.n_couples),
+    .cfg_i  (dec_ctx.crc),
+    .rd_o   (crc_rd),
+    .row_o  (crc_row),
+    .rdata_i(row_rdata[dec_ptr]),
+    .busy_o (crc_busy),
+    .hold_o (crc_hold),
+    .done_o (crc_done),
+    .pass_o (crc_pass)
+  );
+
+  assign drain_nat_dec_o = nat_rdata[drain_ptr];
+  assign drain_int_dec_o = int_rdata[drain_ptr];
+  assign drain_sys_o     = sys_rdata[drain_ptr];
+  assign drain_par2_o    = par2_rdata[drain_ptr];
 
   // ==========================================================================
   // Assertions
@@ -492,8 +584,12 @@ module alc_core
   `ALC_ASSERT_IMPLY(a_drain_nat_range, drain_rd_i, int'(drain_nat_addr_i) < MAX_COUPLES)
   `ALC_ASSERT_IMPLY(a_drain_int_range, drain_rd_i, int'(drain_int_addr_i) < MAX_COUPLES)
   `ALC_ASSERT_IMPLY(a_drain_rd_owner, drain_rd_i, half_state[drain_ptr] == ALC_HALF_DRAINING)
-  `ALC_ASSERT_IMPLY(a_hi_start_idle, hi_start, !fetch_busy)
-  `ALC_ASSERT_HANDSHAKE(a_siso_in_hold, siso_in_valid, siso_in_ready, {siso_in_step, siso_in_meta})
+  `ALC_ASSERT_IMPLY(a_hi_start_idle, hi_start, !fetch_busy && siso_idle)
+  `ALC_ASSERT_IMPLY(a_hold_no_output, hi_hold, !siso_out_valid)
+  `ALC_ASSERT_NEXT(a_cancel_quiet, hi_cancel, !wb_valid_q)
+  `ALC_ASSERT(a_row_split, (MAX_COUPLES % RowCouples) == 0)
+  `ALC_ASSERT_NEXT(a_siso_in_hold, siso_in_valid && !siso_in_ready,
+                   hi_cancel || (siso_in_valid && $stable({siso_in_step, siso_in_meta})))
 
 `ifndef SYNTHESIS
   // every couple written exactly once per half-iteration
@@ -515,7 +611,8 @@ module alc_core
 
   `ALC_ASSERT_IMPLY(a_write_once, wb_valid_q, !written_q[addr_t'(wb_meta_q.addr)])
   `ALC_ASSERT_IMPLY(a_write_range, wb_valid_q, alc_count_t'(wb_meta_q.addr) < dec_ctx.n_couples)
-  `ALC_ASSERT_IMPLY(a_write_all, hi_end, written_count_q == dec_ctx.n_couples)
+  `ALC_ASSERT_IMPLY(a_write_all, hi_end && !hi_cancel, written_count_q == dec_ctx.n_couples)
+  `ALC_ASSERT_IMPLY(a_cancel_none, hi_end && hi_cancel, written_count_q == '0)
 `endif
 
 endmodule

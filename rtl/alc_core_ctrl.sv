@@ -25,6 +25,9 @@ module alc_core_ctrl
   input  logic         load_done_i,
   input  alc_status_e  load_status_i,
 
+  // abort, one level per half
+  input logic [1:0] abort_i,
+
   // draining
   output logic                          drain_valid_o,
   input  logic                          drain_ready_i,
@@ -47,9 +50,21 @@ module alc_core_ctrl
   output logic                          hi_last_o,
   output logic                          hi_dec2_o,
   output logic         [ALC_HALF_W-1:0] half_iter_o,
+  output logic                          hi_cancel_o,
+  output logic                          hi_hold_o,
   input  logic                          siso_done_i,
+  input  logic                          engine_idle_i,
   input  logic                          pipe_busy_i,
-  input  logic                          changed_i
+  input  logic                          pipe_tail_i,
+  input  logic                          changed_i,
+
+  // CRC pass
+  output logic crc_start_o,
+  output logic crc_stop_o,
+  input  logic crc_busy_i,
+  input  logic crc_hold_i,
+  input  logic crc_done_i,
+  input  logic crc_pass_i
 );
 
   // ==========================================================================
@@ -63,7 +78,8 @@ module alc_core_ctrl
   typedef enum logic [1:0] {
     EngIdle,
     EngStart,
-    EngRun
+    EngRun,
+    EngCheck
   } engine_state_e;
 
   // ==========================================================================
@@ -72,15 +88,15 @@ module alc_core_ctrl
 
   // Halves pass through dispatch, load, decode and drain in strict
   // alternation, so each stage keeps a one-bit pointer to its next half.
-  alc_half_state_e half_state_q    [NumHalves];
-  alc_half_state_e half_state_d    [NumHalves];
-  alc_job_ctx_t    ctx_q           [NumHalves];
-  alc_status_e     status_q        [NumHalves];
-  alc_status_e     status_d        [NumHalves];
-  half_iter_t      half_iters_q    [NumHalves];
-  half_iter_t      half_iters_d    [NumHalves];
-  logic            last_dec2_q     [NumHalves];
-  logic            last_dec2_d     [NumHalves];
+  alc_half_state_e half_state_q      [NumHalves];
+  alc_half_state_e half_state_d      [NumHalves];
+  alc_job_ctx_t    ctx_q             [NumHalves];
+  alc_status_e     status_q          [NumHalves];
+  alc_status_e     status_d          [NumHalves];
+  half_iter_t      half_iters_q      [NumHalves];
+  half_iter_t      half_iters_d      [NumHalves];
+  logic            last_dec2_q       [NumHalves];
+  logic            last_dec2_d       [NumHalves];
 
   logic            disp_ptr_q;
   logic            load_ptr_q;
@@ -102,16 +118,30 @@ module alc_core_ctrl
   alc_job_ctx_t    dec_ctx;
   logic            dec_ready;
   logic            dec_skip;
+  logic            dec_start;
+  logic            dec_advance;
+  logic            dec_pending_q;
   logic            hi_start;
   logic            hi_end;
   logic            hi_last;
   logic            hi_dec2;
   logic            stable_mode;
   logic            stable_stop;
-  logic            crc_stop;
+  logic            crc_mode;
   logic            early_stop;
   logic            es_enabled;
   half_iter_t      half_iter_total;
+  logic            normal_end;
+  logic            crc_start;
+  logic            check_needed;
+  logic            crc_cancel;
+  logic            check_done;
+  logic            abort_dec;
+  logic            abort_stop;
+  logic            finish;
+  alc_status_e     finish_status;
+  half_iter_t      finish_half_iters;
+  logic            finish_dec2;
 
   assign dec_ctx = ctx_q[dec_ptr_q];
   assign dispatch = disp_valid_i && disp_ready_o;
@@ -132,55 +162,125 @@ module alc_core_ctrl
   assign drain_half_iters_o = half_iters_q[drain_ptr_q];
   assign drain_last_dec2_o = last_dec2_q[drain_ptr_q];
 
-  assign dec_ready = (engine_q == EngIdle) && (half_state_q[dec_ptr_q] == ALC_HALF_READY);
-  assign dec_skip = dec_ready && (status_q[dec_ptr_q] != ALC_ST_OK);
+  // The decode pointer, and with it the context that the SISO and the fetch
+  // read, moves on only when both are idle, which after a cancel or an
+  // abort takes a few cycles.
+  assign dec_advance = dec_skip || ((finish || dec_pending_q) && engine_idle_i);
+  assign dec_ready = (engine_q == EngIdle) && !dec_pending_q &&
+                     (half_state_q[dec_ptr_q] == ALC_HALF_READY);
+  assign dec_skip = dec_ready && ((status_q[dec_ptr_q] != ALC_ST_OK) || abort_i[dec_ptr_q]);
+  assign dec_start = dec_ready && !dec_skip;
+
+  // ==========================================================================
+  // Abort
+  // ==========================================================================
+
+  // LOADING     derm ends the load with ABORTED
+  // READY       DECODED with ABORTED, without decoding
+  // DECODING    SISO cancelled, DECODED with ABORTED
+  // DECODED     unchanged
+  // DRAINING    unchanged
+  assign abort_dec = abort_i[dec_ptr_q] && (half_state_q[dec_ptr_q] == ALC_HALF_DECODING);
+  assign abort_stop = abort_dec && (engine_q != EngIdle);
 
   // ==========================================================================
   // Half-iteration loop
   // ==========================================================================
 
-  // The CRC rule needs a pass over the decision buffer and is not built yet,
-  // so crc_stop never fires and a CRC-only job runs every half-iteration.
+  // The stable rule is known when a half-iteration ends. The CRC of its
+  // decisions is known only after a pass over the buffer, so the next
+  // half-iteration starts with its writes held and is cancelled on a pass.
   assign half_iter_total = {dec_ctx.iterations, 1'b0};
   assign es_enabled = (dec_ctx.es_mode != ALC_ES_OFF);
   assign stable_mode = (dec_ctx.es_mode == ALC_ES_STABLE) || (dec_ctx.es_mode == ALC_ES_EITHER);
+  assign crc_mode = (dec_ctx.es_mode == ALC_ES_CRC) || (dec_ctx.es_mode == ALC_ES_EITHER);
   assign stable_stop = stable_mode && (half_iter_q >= half_iter_t'(2)) && !changed_i;
-  assign crc_stop = 1'b0;
-  assign early_stop = stable_stop || crc_stop;
+  assign early_stop = stable_stop;
 
   assign hi_dec2 = !half_iter_q[0];
-  assign hi_start = (engine_q == EngStart);
-  assign hi_last = early_stop || (half_iter_q == half_iter_total);
+  assign hi_start = (engine_q == EngStart) && !abort_dec;
+  assign normal_end = (engine_q == EngRun) && done_seen_q && !pipe_busy_i && !abort_dec;
+  assign check_needed = crc_mode && !early_stop;
+  assign crc_cancel = (engine_q == EngRun) && crc_done_i && crc_pass_i && !abort_dec;
+  assign check_done = (engine_q == EngCheck) && crc_done_i && !abort_dec;
 
-  assign hi_end = (engine_q == EngRun) && done_seen_q && !pipe_busy_i;
+  // The pass starts one cycle before the end, when the last decision has
+  // been written and only its change check is in flight. A stable stop
+  // found at the end makes the pass useless, so it is stopped.
+  assign crc_start = (engine_q == EngRun) && done_seen_q && pipe_tail_i && crc_mode && !abort_dec;
+
+  assign hi_end = normal_end || crc_cancel;
+  assign hi_last = crc_cancel || early_stop || (half_iter_q == half_iter_total);
+  assign hi_cancel_o = crc_cancel || (abort_stop && (engine_q == EngRun));
+  assign hi_hold_o = crc_hold_i;
+  assign crc_start_o = crc_start;
+  assign crc_stop_o = abort_stop || (normal_end && crc_mode && early_stop);
 
   always_comb begin
     engine_d    = engine_q;
     half_iter_d = half_iter_q;
     unique case (engine_q)
       EngIdle: begin
-        if (dec_ready && !dec_skip) begin
+        if (dec_start) begin
           engine_d    = EngStart;
           half_iter_d = half_iter_t'(1);
         end
       end
       EngStart: begin
-        engine_d = EngRun;
+        engine_d = abort_dec ? EngIdle : EngRun;
       end
       EngRun: begin
-        if (hi_end) begin
-          if (hi_last) begin
-            engine_d = EngIdle;
-          end else begin
+        if (abort_dec || crc_cancel) begin
+          engine_d = EngIdle;
+        end else if (normal_end) begin
+          if (!hi_last) begin
             engine_d    = EngStart;
             half_iter_d = half_iter_q + 1'b1;
+          end else if (check_needed) begin
+            engine_d = EngCheck;
+          end else begin
+            engine_d = EngIdle;
           end
+        end
+      end
+      EngCheck: begin
+        if (abort_dec || check_done) begin
+          engine_d = EngIdle;
         end
       end
       default: begin
         engine_d = EngIdle;
       end
     endcase
+  end
+
+  // ==========================================================================
+  // Job result
+  // ==========================================================================
+
+  // A cancelled half-iteration does not count. An aborted job reports no
+  // half-iterations, as its record carries none.
+  always_comb begin
+    finish            = 1'b0;
+    finish_status     = ALC_ST_OK;
+    finish_half_iters = half_iter_q;
+    finish_dec2       = hi_dec2;
+    if (abort_stop) begin
+      finish            = 1'b1;
+      finish_status     = ALC_ST_ABORTED;
+      finish_half_iters = '0;
+      finish_dec2       = 1'b0;
+    end else if (crc_cancel) begin
+      finish            = 1'b1;
+      finish_half_iters = half_iter_q - 1'b1;
+      finish_dec2       = !hi_dec2;
+    end else if (check_done) begin
+      finish        = 1'b1;
+      finish_status = crc_pass_i ? ALC_ST_OK : ALC_ST_NOT_CONVERGED;
+    end else if (normal_end && hi_last && !check_needed) begin
+      finish        = 1'b1;
+      finish_status = (es_enabled && !early_stop) ? ALC_ST_NOT_CONVERGED : ALC_ST_OK;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,17 +323,29 @@ module alc_core_ctrl
       status_d[load_ptr_q]     = load_status_i;
     end
 
+    // A READY half without an error takes ABORTED and is skipped in its
+    // decode turn.
+    for (int half = 0; half < NumHalves; half++) begin
+      if (abort_i[half] && (half_state_q[half] == ALC_HALF_READY) &&
+          (status_q[half] == ALC_ST_OK)) begin
+        status_d[half] = ALC_ST_ABORTED;
+      end
+    end
+
     if (dec_skip) begin
       half_state_d[dec_ptr_q] = ALC_HALF_DECODED;
-    end else if (dec_ready) begin
+      if (abort_i[dec_ptr_q] && (status_q[dec_ptr_q] == ALC_ST_OK)) begin
+        status_d[dec_ptr_q] = ALC_ST_ABORTED;
+      end
+    end else if (dec_start) begin
       half_state_d[dec_ptr_q] = ALC_HALF_DECODING;
     end
 
-    if (hi_end && hi_last) begin
+    if (finish) begin
       half_state_d[dec_ptr_q] = ALC_HALF_DECODED;
-      status_d[dec_ptr_q]     = (es_enabled && !early_stop) ? ALC_ST_NOT_CONVERGED : ALC_ST_OK;
-      half_iters_d[dec_ptr_q] = half_iter_q;
-      last_dec2_d[dec_ptr_q]  = hi_dec2;
+      status_d[dec_ptr_q]     = finish_status;
+      half_iters_d[dec_ptr_q] = finish_half_iters;
+      last_dec2_d[dec_ptr_q]  = finish_dec2;
     end
 
     if (drain_take) begin
@@ -257,6 +369,7 @@ module alc_core_ctrl
       disp_ptr_q   <= 1'b0;
       load_ptr_q   <= 1'b0;
       dec_ptr_q    <= 1'b0;
+      dec_pending_q <= 1'b0;
       drain_ptr_q  <= 1'b0;
       load_taken_q <= 1'b0;
     end else begin
@@ -273,9 +386,10 @@ module alc_core_ctrl
       if (load_done_i) begin
         load_ptr_q <= !load_ptr_q;
       end
-      if (dec_skip || (hi_end && hi_last)) begin
+      if (dec_advance) begin
         dec_ptr_q <= !dec_ptr_q;
       end
+      dec_pending_q <= (finish || dec_pending_q) && !engine_idle_i;
       if (drain_done_i) begin
         drain_ptr_q <= !drain_ptr_q;
       end
@@ -323,6 +437,14 @@ module alc_core_ctrl
   `ALC_ASSERT_IMPLY(a_engine_owner, engine_q != EngIdle,
                     half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
   `ALC_ASSERT_IMPLY(a_siso_done_run, siso_done_i, engine_q == EngRun)
+  `ALC_ASSERT_IMPLY(a_crc_done_owner, crc_done_i, (engine_q == EngRun) || (engine_q == EngCheck))
+  `ALC_ASSERT_IMPLY(a_crc_start_idle, crc_start, !crc_busy_i)
+  `ALC_ASSERT_IMPLY(a_crc_held_done, hi_hold_o, !siso_done_i)
+  `ALC_ASSERT_NEXT(a_crc_start_end, crc_start, normal_end || abort_dec)
+  `ALC_ASSERT_IMPLY(a_crc_check_busy, engine_q == EngCheck, crc_busy_i)
+  `ALC_ASSERT_IMPLY(a_finish_decoding, finish, half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
+  `ALC_ASSERT_IMPLY(a_start_engine_idle, dec_start, engine_idle_i)
+  `ALC_ASSERT_IMPLY(a_pending_idle, dec_pending_q, engine_q == EngIdle)
   `ALC_ASSERT_IMPLY(a_load_we_taken, load_we_i, load_taken_q)
   `ALC_ASSERT_IMPLY(a_load_done_taken, load_done_i, load_taken_q)
   `ALC_ASSERT_IMPLY(a_drain_done_owner, drain_done_i,

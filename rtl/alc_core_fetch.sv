@@ -12,6 +12,7 @@ module alc_core_fetch
 
   // half-iteration set-up, held for the whole half-iteration
   input logic                start_i,
+  input logic                cancel_i,
   input logic                dec2_i,
   input logic                first_i,
   input logic                zero_apr_i,
@@ -37,7 +38,8 @@ module alc_core_fetch
   input  logic           in_ready_i,
   output alc_step_in_t   in_step_o,
   output alc_step_meta_t in_meta_o,
-  output logic           busy_o
+  output logic           busy_o,
+  output logic           idle_o
 );
 
   // ==========================================================================
@@ -93,7 +95,7 @@ module alc_core_fetch
   res_t                        perm_addr_res;
 
   assign credit_ok      = (int'(queue_count) + int'(stage_valid_q)) < QueueDepth;
-  assign issue          = active_q && credit_ok && (!dec2_i || perm_valid);
+  assign issue          = active_q && !cancel_i && credit_ok && (!dec2_i || perm_valid);
   assign issue_last     = issue && (remaining_q == alc_count_t'(1));
 
   // The permutation for a decoder-2 pass is primed when the decoder-1 pass
@@ -107,7 +109,9 @@ module alc_core_fetch
       remaining_q <= '0;
       primed_q    <= 1'b0;
     end else begin
-      if (start_i) begin
+      if (cancel_i) begin
+        active_q <= 1'b0;
+      end else if (start_i) begin
         active_q    <= 1'b1;
         remaining_q <= n_i + (first_i ? prologue_len : '0);
       end else if (issue) begin
@@ -215,7 +219,7 @@ module alc_core_fetch
       stage_valid_q <= 1'b0;
       stage_meta_q  <= '0;
     end else begin
-      stage_valid_q <= issue;
+      stage_valid_q <= issue && !cancel_i;
       if (issue) begin
         stage_meta_q <= issue_meta;
       end
@@ -256,6 +260,22 @@ module alc_core_fetch
 
   logic                 queue_in_ready;
   logic [StepWidth-1:0] queue_out;
+  logic                 queue_valid;
+  logic                 flush_q;
+  logic                 flushing;
+
+  // steps of a cancelled pass are dropped
+  assign flushing = flush_q || cancel_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (cancel_i) begin
+      flush_q <= 1'b1;
+    end else if (queue_count == '0) begin
+      flush_q <= 1'b0;
+    end
+  end
 
   alc_fifo #(
     .WIDTH(StepWidth),
@@ -266,15 +286,32 @@ module alc_core_fetch
     .in_valid_i (stage_valid_q),
     .in_ready_o (queue_in_ready),
     .in_data_i  (stage_entry),
-    .out_valid_o(in_valid_o),
-    .out_ready_i(in_ready_i),
+    .out_valid_o(queue_valid),
+    .out_ready_i(in_ready_i || flushing),
     .out_data_o (queue_out),
     .count_o    (queue_count)
   );
 
-  assign in_meta_o = queue_out[StepWidth-1:$bits(alc_step_in_t)];
-  assign in_step_o = queue_out[$bits(alc_step_in_t)-1:0];
-  assign busy_o    = active_q || stage_valid_q || in_valid_o;
+  assign in_meta_o  = queue_out[StepWidth-1:$bits(alc_step_in_t)];
+  assign in_step_o  = queue_out[$bits(alc_step_in_t)-1:0];
+  assign in_valid_o = queue_valid && !flushing;
+  assign busy_o     = active_q || stage_valid_q || queue_valid || flush_q;
+
+  // The generator reads its set-up until the reduction ends, so the context
+  // must not change before idle_o.
+  logic perm_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_wait_q <= 1'b0;
+    end else if (perm_start) begin
+      perm_wait_q <= 1'b1;
+    end else if (perm_valid) begin
+      perm_wait_q <= 1'b0;
+    end
+  end
+
+  assign idle_o = !busy_o && !perm_wait_q;
 
   // ==========================================================================
   // Assertions
@@ -282,7 +319,9 @@ module alc_core_fetch
 
   `ALC_ASSERT_IMPLY(a_fetch_queue_space, stage_valid_q, queue_in_ready)
   `ALC_ASSERT_IMPLY(a_fetch_start_idle, start_i, !busy_o)
+  `ALC_ASSERT(a_fetch_start_cancel, !(start_i && cancel_i))
   `ALC_ASSERT_IMPLY(a_fetch_nonempty, start_i, n_i != '0)
-  `ALC_ASSERT_HANDSHAKE(a_fetch_in_hold, in_valid_o, in_ready_i, queue_out)
+  `ALC_ASSERT_NEXT(a_fetch_in_hold, in_valid_o && !in_ready_i, flushing || (in_valid_o && $stable
+                   (queue_out)))
 
 endmodule

@@ -15,7 +15,10 @@ module alc_siso
   // verilator lint_on UNUSEDSIGNAL
   input  logic           hi_start_i,
   input  alc_hi_cfg_t    hi_cfg_i,
+  input  logic           hi_hold_i,
+  input  logic           hi_cancel_i,
   output logic           hi_done_o,
+  output logic           idle_o,
   input  logic           in_valid_i,
   output logic           in_ready_o,
   input  alc_step_in_t   in_step_i,
@@ -33,6 +36,8 @@ module alc_siso
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned CreditWidth = FifoCountW + 1;
+  localparam int unsigned FlushCycles = 7;
+  localparam int unsigned FlushWidth = $clog2(FlushCycles + 1);
 
   typedef struct packed {
     alc_metrics_t   alpha;
@@ -67,6 +72,12 @@ module alc_siso
   offset_t                   full_off_d;
   logic    [  HeadWidth-1:0] acq_pos_d;
   logic                      acq_needed;
+  logic                      flush_q;
+  logic                      flushing;
+
+  // A cancelled half-iteration leaves results in flight, so they are
+  // discarded before the next start.
+  assign flushing = flush_q || hi_cancel_i;
 
   assign n_minus_one = hi_cfg_i.n_couples - 1'b1;
   assign full_off_d = hi_cfg_i.window64 ? FullOffset64 : FullOffset32;
@@ -119,13 +130,18 @@ module alc_siso
   window_t                   bwd_win_q;
   offset_t                   bwd_off_q;
   logic                      fwd_main;
+  logic                      fwd_last_held;
+  logic                      fwd_at_last;
   logic                      bank_free;
   logic                      accept;
   logic                      main_accept;
   logic                      fwd_win_end;
 
   assign fwd_main = (fwd_pro_q == '0) && (fwd_pos_q != n_q);
-  assign in_ready_o = active_q && ((fwd_pro_q != '0) || (fwd_main && bank_free));
+  assign fwd_at_last = (fwd_pos_q == (n_q - 1'b1));
+  assign fwd_last_held = hi_hold_i && fwd_at_last;
+  assign in_ready_o = active_q && !hi_cancel_i &&
+                      ((fwd_pro_q != '0) || (fwd_main && bank_free && !fwd_last_held));
   assign accept = in_valid_i && in_ready_o;
   assign main_accept = accept && (fwd_pro_q == '0);
   assign fwd_win_end = (fwd_off_q == ((fwd_win_q == last_win_q) ? last_off_q : full_off));
@@ -194,7 +210,7 @@ module alc_siso
       fa_valid_q   <= main_accept;
       fa_head_q    <= main_accept && (fwd_pos_q < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
       fa_win_end_q <= main_accept && fwd_win_end;
-      fa_last_q    <= main_accept && (fwd_pos_q == (n_q - 1'b1));
+      fa_last_q    <= main_accept && fwd_at_last;
       fb_valid_q   <= fa_valid_q;
       fb_win_end_q <= fa_win_end_q;
       fb_last_q    <= fa_last_q;
@@ -251,7 +267,7 @@ module alc_siso
       if (hi_start_i) begin
         beta_start_q <= beta_carry_q[hi_cfg_i.dec2];
       end
-      if (fb_last_q) begin
+      if (fb_last_q && !flushing) begin
         alpha_carry_q[dec2_q] <= fwd_result;
       end
       if (bnd_we && (b3_win_q == '0)) begin
@@ -299,7 +315,7 @@ module alc_siso
   assign bank_wdata = '{alpha: fwd_metrics, step: fb_step_q, meta: fb_meta_q};
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_we[b] = fb_valid_q && (fb_bank_q == 1'(b));
+    assign bank_we[b] = fb_valid_q && !flushing && (fb_bank_q == 1'(b));
     assign bank_re[b] = bwd_issue && (bwd_win_q[0] == 1'(b));
 
     alc_ram_1r1w #(
@@ -371,7 +387,9 @@ module alc_siso
     end else begin
       acq_valid_q <= {acq_valid_q[1:0], acq_issue};
       acq_last_q  <= {acq_last_q[1:0], acq_issue && (acq_left_q == 7'd1)};
-      if (hi_start_i) begin
+      if (hi_cancel_i) begin
+        acq_run_q <= 1'b0;
+      end else if (hi_start_i) begin
         acq_run_q  <= acq_needed;
         acq_done_q <= !acq_needed;
         acq_left_q <= hi_cfg_i.prologue;
@@ -486,13 +504,14 @@ module alc_siso
   logic                            ext_valid;
   alc_step_out_t                   ext_out;
   logic                            fifo_ready;
+  logic                            fifo_valid;
 
   assign bwd_last = (bwd_win_q == last_win_q);
   assign bwd_start_ok = !bwd_fresh_q ||
                         (bwd_last ? (!first_q || acq_done_q) : (first_q || bstart_valid_q));
   assign credit_ok = (inflight_q + CreditWidth'(fifo_count)) < CreditWidth'(FifoDepth);
-  assign bwd_issue = active_q && (bwd_win_q <= last_win_q) && (bwd_win_q < fwd_done_win_q) &&
-                     credit_ok && bwd_start_ok;
+  assign bwd_issue = active_q && !hi_hold_i && !hi_cancel_i && (bwd_win_q <= last_win_q) &&
+                     (bwd_win_q < fwd_done_win_q) && credit_ok && bwd_start_ok;
   assign pf_take = bwd_issue && bwd_fresh_q && !bwd_last && !first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,7 +600,7 @@ module alc_siso
     end
   end
 
-  assign bnd_we = b3_valid_q && b3_end_q;
+  assign bnd_we = b3_valid_q && b3_end_q && !flushing;
 
   alc_acs #(
     .BACKWARD(1'b1)
@@ -634,11 +653,11 @@ module alc_siso
   ) u_out_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (ext_valid),
+    .in_valid_i (ext_valid && !flushing),
     .in_ready_o (fifo_ready),
     .in_data_i  (ext_out),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i),
+    .out_valid_o(fifo_valid),
+    .out_ready_i(out_ready_i || flushing),
     .out_data_o (out_o),
     .count_o    (fifo_count)
   );
@@ -650,6 +669,7 @@ module alc_siso
   logic [ALC_COUNT_W-1:0] out_count_q;
   logic                   out_fire;
 
+  assign out_valid_o = fifo_valid && !flushing;
   assign out_fire = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -659,7 +679,9 @@ module alc_siso
       hi_done_q   <= 1'b0;
     end else begin
       hi_done_q <= 1'b0;
-      if (hi_start_i) begin
+      if (hi_cancel_i) begin
+        active_q <= 1'b0;
+      end else if (hi_start_i) begin
         active_q    <= 1'b1;
         out_count_q <= '0;
       end else if (out_fire) begin
@@ -675,6 +697,32 @@ module alc_siso
   assign hi_done_o = hi_done_q;
 
   // ==========================================================================
+  // Cancel
+  // ==========================================================================
+
+  // The flush outlasts the recursion pipelines, and the credit count covers
+  // every step between the backward issue and the output FIFO.
+  logic [FlushWidth-1:0] flush_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q       <= 1'b0;
+      flush_count_q <= '0;
+    end else if (hi_cancel_i) begin
+      flush_q       <= 1'b1;
+      flush_count_q <= FlushWidth'(FlushCycles);
+    end else if (flush_q) begin
+      if (flush_count_q != '0) begin
+        flush_count_q <= flush_count_q - 1'b1;
+      end else if ((inflight_q == '0) && (fifo_count == '0)) begin
+        flush_q <= 1'b0;
+      end
+    end
+  end
+
+  assign idle_o = !active_q && !flush_q;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -686,6 +734,8 @@ module alc_siso
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      unread_q <= '0;
+    end else if (flushing) begin
       unread_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
@@ -707,9 +757,14 @@ module alc_siso
   `ALC_ASSERT_IMPLY(a_siso_banks_read_out, hi_done_q, unread_q == '0)
 `endif
 
-  `ALC_ASSERT_HANDSHAKE(a_siso_in_hold, in_valid_i, in_ready_o, {in_step_i, in_meta_i})
-  `ALC_ASSERT_HANDSHAKE(a_siso_out_hold, out_valid_o, out_ready_i, out_o)
-  `ALC_ASSERT_IMPLY(a_siso_start_idle, hi_start_i, !active_q)
+  `ALC_ASSERT_NEXT(a_siso_in_hold, in_valid_i && !in_ready_o, flushing || (in_valid_i && $stable
+                   ({in_step_i, in_meta_i})))
+  `ALC_ASSERT_NEXT(a_siso_out_hold, out_valid_o && !out_ready_i,
+                   flushing || (out_valid_o && $stable(out_o)))
+  `ALC_ASSERT_IMPLY(a_siso_start_idle, hi_start_i, !active_q && !flush_q)
+  `ALC_ASSERT(a_siso_start_cancel, !(hi_start_i && hi_cancel_i))
+  `ALC_ASSERT_IMPLY(a_siso_hold_issue, hi_hold_i, !bwd_issue && !(main_accept && fwd_at_last))
+  `ALC_ASSERT_IMPLY(a_siso_flush_quiet, flush_q, !out_valid_o && !bwd_issue && !accept)
   `ALC_ASSERT_IMPLY(a_siso_out_active, out_fire, active_q)
   `ALC_ASSERT_IMPLY(a_siso_fifo_room, ext_valid, fifo_ready)
   `ALC_ASSERT_IMPLY(a_siso_fwd_apply, fb_valid_q, fwd_apply)

@@ -26,6 +26,7 @@ interface core_tb_if (
   alc_par2_word_t                   load_par2;
   logic                             load_done;
   alc_status_e                      load_status;
+  logic           [            1:0] abort;
 
   // decision writes
   logic                             hi_start;
@@ -64,5 +65,11 @@ interface core_tb_if (
   logic           [            1:0] mon_dec_bits;
   logic           [ ALC_HALF_W-1:0] mon_half_iter;
   logic           [  ALC_TAG_W-1:0] mon_tag;
+
+  // half states and tags read from inside the core
+  logic           [            2:0] half_state       [2];
+  logic           [  ALC_TAG_W-1:0] half_tag         [2];
+  logic                             crc_hold;
+  logic                             crc_check;
 
 endinterface

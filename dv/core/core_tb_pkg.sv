@@ -109,6 +109,10 @@ package core_tb_pkg;
     int unsigned mask_bits   [ALC_NUM_STREAMS];
     int          circ        [              8] [8];
     int          circ_valid;
+    int          crc_len;
+    int unsigned crc_poly;
+    int unsigned crc_init;
+    bit          crc_fill;
 
     // descriptor and stimulus
     int          n;
@@ -122,16 +126,27 @@ package core_tb_pkg;
     int          info        [             ];
     int          perm_addr   [             ];
 
+    // abort plan, a half state or FREE for none
+    alc_half_state_e abort_plan;
+    int              abort_half_iter;
+    int              abort_delay;
+    bit              abort_in_check;
+
     // expected outcome
     int          status;
     int          half_iters;
     int          last_dec2;
+    int          expect_cancel;
 
     // observed
     int          ext_writes  [             ];
     int          dec_writes  [             ];
     int          hi_cycles   [             ];
     bit          drained;
+    int          hi_ends;
+    int          cancelled;
+    int          abort_seen;
+    bit          aborted;
 
     function new(int unsigned id, string name);
       this.id   = id;
@@ -150,6 +165,61 @@ package core_tb_pkg;
       noise       = 10;
       noiseless   = 1'b0;
       load_status = ALC_ST_OK;
+      crc_len     = 0;
+      crc_poly    = 0;
+      crc_init    = 0;
+      crc_fill    = 1'b0;
+      abort_plan  = ALC_HALF_FREE;
+      abort_seen  = -1;
+    endfunction
+
+    function void random_crc(core_rng rng, int len);
+      crc_len  = len;
+      crc_poly = rng.next() | 1;
+      crc_init = rng.next();
+      crc_fill = 1'b1;
+    endfunction
+
+    function bit crc_mode();
+      return es_mode == ALC_ES_CRC || es_mode == ALC_ES_EITHER;
+    endfunction
+
+    // The last crc_len couple bits carry the register of the bits before
+    // them, most significant bit first, so a correct decision passes.
+    function void fill_crc();
+      longint unsigned mask;
+      longint unsigned c;
+      int              total;
+      bit              bits[];
+      total = 2 * n;
+      bits  = new[total];
+      mask  = (64'd1 << crc_len) - 1;
+      for (int k = 0; k < n; k++) begin
+        bits[2*k]   = (info[k] >> 1) & 1;
+        bits[2*k+1] = info[k] & 1;
+      end
+      c = longint'(crc_init) & mask;
+      for (int i = 0; i < total - crc_len; i++) begin
+        bit f;
+        f = bits[i] ^ ((c >> (crc_len - 1)) & 1);
+        c = (c << 1) & mask;
+        if (f) c = c ^ (longint'(crc_poly) & mask);
+      end
+      for (int i = 0; i < crc_len; i++) begin
+        bits[total-crc_len+i] = (c >> (crc_len - 1 - i)) & 1;
+      end
+      for (int k = 0; k < n; k++) begin
+        info[k] = 2 * bits[2*k] + bits[2*k+1];
+      end
+    endfunction
+
+    // every decision of h equals the one of h - 1
+    function bit model_stable(int h);
+      if (h < 2) return 1'b0;
+      for (int k = 0; k < n; k++) begin
+        if (alc_dpi_dec(model, h, k) != alc_dpi_dec(model, h - 1, k)) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -321,7 +391,9 @@ package core_tb_pkg;
         end
       end
       alc_dpi_prof_set(model, "circ_valid", 0, circ_valid);
-      alc_dpi_prof_set(model, "crc_len", 0, 0);
+      alc_dpi_prof_set(model, "crc_len", 0, crc_len);
+      alc_dpi_prof_set(model, "crc_poly", 0, int'(crc_poly));
+      alc_dpi_prof_set(model, "crc_init", 0, int'(crc_init));
 
       alc_dpi_desc_set(model, "n", n);
       alc_dpi_desc_set(model, "profile", 0);
@@ -344,6 +416,11 @@ package core_tb_pkg;
       info = new[n];
       for (int k = 0; k < n; k++) begin
         info[k] = rng.range(0, 3);
+      end
+      if (crc_fill && crc_len > 0) begin
+        fill_crc();
+      end
+      for (int k = 0; k < n; k++) begin
         alc_dpi_info_set(model, k, info[k]);
       end
       rc = alc_dpi_encode(model);
@@ -377,10 +454,18 @@ package core_tb_pkg;
           $display("FAIL %s: model decode status 0x%02x", name, status);
           return 1'b0;
         end
+        if (alc_dpi_result(model, "status") != status) begin
+          $display("FAIL %s: model status field disagrees", name);
+          return 1'b0;
+        end
+        // a CRC stop before the last half-iteration cancels the next one
+        expect_cancel = (crc_mode() && status == ALC_ST_OK && half_iters < 2 * iterations &&
+                         !(es_mode == ALC_ES_EITHER && model_stable(half_iters))) ? 1 : 0;
       end else begin
-        status     = load_status;
-        half_iters = 0;
-        last_dec2  = 0;
+        status        = load_status;
+        half_iters    = 0;
+        last_dec2     = 0;
+        expect_cancel = 0;
       end
 
       ext_writes = new[2 * ALC_MAX_ITER + 1];
@@ -433,6 +518,9 @@ package core_tb_pkg;
       for (int s = 0; s < 8; s++) begin
         ctx.circ_row[s] = ALC_STATE_W'(circ[n%period][s]);
       end
+      ctx.crc.len  = ALC_CRC_LEN_W'(crc_len);
+      ctx.crc.poly = crc_poly;
+      ctx.crc.init = crc_init;
       return ctx;
     endfunction
   endclass
@@ -458,6 +546,13 @@ package core_tb_pkg;
     bit                trace_cycles;
     longint unsigned   cycle;
     longint unsigned   hi_start_cycle;
+    int                hi_writes;
+    core_job           abort_owner          [2];
+    int                abort_hits           [8];
+    int                cancels;
+    int                abort_in_hold;
+    int                abort_in_check;
+    int                stable_stops;
 
     function new(virtual core_tb_if vif, int unsigned seed);
       this.vif       = vif;
@@ -501,6 +596,7 @@ package core_tb_pkg;
       vif.load_par2      <= '0;
       vif.load_done      <= 1'b0;
       vif.load_status    <= ALC_ST_OK;
+      vif.abort          <= '0;
       vif.drain_ready    <= 1'b0;
       vif.drain_rd       <= 1'b0;
       vif.drain_nat_addr <= '0;
@@ -554,6 +650,10 @@ package core_tb_pkg;
           continue;
         end
         job = by_tag[tag];
+        if (job.abort_plan == ALC_HALF_LOADING) begin
+          load_aborted(job);
+          continue;
+        end
         for (int k = 0; k < job.n; k++) begin
           while (rng.chance(gap_percent)) begin
             @(negedge vif.clk_i);
@@ -574,6 +674,110 @@ package core_tb_pkg;
         vif.load_status <= job.load_status;
         @(negedge vif.clk_i);
         vif.load_done <= 1'b0;
+      end
+    endtask
+
+    // derm stops a load on an abort and reports ABORTED
+    task automatic load_aborted(core_job job);
+      int stop;
+      int half;
+      stop = rng.range(0, job.n - 1);
+      for (int k = 0; k < stop; k++) begin
+        vif.load_we   <= 1'b1;
+        vif.load_addr <= ALC_INDEX_W'(k);
+        vif.load_sys  <= '0;
+        vif.load_par2 <= '0;
+        @(negedge vif.clk_i);
+        vif.load_we <= 1'b0;
+      end
+      half = find_half(job);
+      if (half < 0) begin
+        fail($sformatf("%s: loading half not found", job.name));
+      end else begin
+        raise_abort(half, job);
+      end
+      @(negedge vif.clk_i);
+      vif.load_done   <= 1'b1;
+      vif.load_status <= ALC_ST_ABORTED;
+      @(negedge vif.clk_i);
+      vif.load_done <= 1'b0;
+    endtask
+
+    function int find_half(core_job job);
+      for (int half = 0; half < 2; half++) begin
+        if (vif.half_state[half] != ALC_HALF_FREE && vif.half_tag[half] == job.id) begin
+          return half;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void raise_abort(int half, core_job job);
+      if (abort_owner[half] != null) begin
+        fail($sformatf("%s: abort line %0d already raised", job.name, half));
+      end
+      abort_owner[half] = job;
+      vif.abort[half] <= 1'b1;
+    endfunction
+
+    // A state that the job can pass through without being seen counts
+    // together with the ones after it.
+    function bit abort_reached(core_job job, alc_half_state_e state);
+      unique case (job.abort_plan)
+        ALC_HALF_READY: return int'(state) >= int'(ALC_HALF_READY);
+        ALC_HALF_DECODING: begin
+          if (state == ALC_HALF_DECODING && job.abort_in_check) begin
+            return vif.dec_ctx.tag == job.id && vif.crc_check;
+          end
+          if (state == ALC_HALF_DECODING) begin
+            return vif.dec_ctx.tag == job.id && int'(vif.mon_half_iter) >= job.abort_half_iter;
+          end
+          return int'(state) > int'(ALC_HALF_DECODING);
+        end
+        ALC_HALF_DECODED: return int'(state) >= int'(ALC_HALF_DECODED);
+        default: return state == job.abort_plan;
+      endcase
+    endfunction
+
+    // The abort is a level held until the job has been drained, as a ring
+    // abort would hold it.
+    task automatic aborter();
+      foreach (jobs[i]) begin
+        core_job job;
+        int      half;
+        job = jobs[i];
+        if (job.abort_plan == ALC_HALF_FREE || job.abort_plan == ALC_HALF_LOADING) begin
+          continue;
+        end
+        half = -1;
+        while (half < 0) begin
+          @(posedge vif.clk_i);
+          half = find_half(job);
+          if (half >= 0 && !abort_reached(job, alc_half_state_e'(vif.half_state[half]))) begin
+            half = -1;
+          end
+          if (job.drained) begin
+            break;
+          end
+        end
+        if (half < 0) begin
+          continue;
+        end
+        // the delay ends early when the half changes state
+        begin
+          int state;
+          state = int'(vif.half_state[half]);
+          repeat (rng.range(0, job.abort_delay)) begin
+            @(posedge vif.clk_i);
+            if (find_half(job) != half || int'(vif.half_state[half]) != state) begin
+              break;
+            end
+          end
+        end
+        @(negedge vif.clk_i);
+        if (!job.drained && find_half(job) == half) begin
+          raise_abort(half, job);
+        end
       end
     endtask
 
@@ -599,6 +803,18 @@ package core_tb_pkg;
         end
         job = by_tag[tag];
         n   = job.n;
+        if (job.aborted) begin
+          if (vif.drain_status != ALC_ST_ABORTED) begin
+            fail($sformatf("%s: drain status 0x%02x, expected ABORTED", job.name,
+                           vif.drain_status));
+          end
+          if (vif.drain_half_iters != '0 || vif.drain_last_dec2) begin
+            fail($sformatf("%s: aborted job reports %0d half-iterations", job.name,
+                           vif.drain_half_iters));
+          end
+          finish_drain(job);
+          continue;
+        end
         if (int'(vif.drain_status) != job.status) begin
           fail($sformatf("%s: drain status 0x%02x, expected 0x%02x",
                          job.name, vif.drain_status, job.status));
@@ -629,15 +845,24 @@ package core_tb_pkg;
           @(negedge vif.clk_i);
         end
         vif.drain_rd <= 1'b0;
-
-        repeat (rng.range(0, 3)) @(negedge vif.clk_i);
-        vif.drain_done <= 1'b1;
-        @(negedge vif.clk_i);
-        vif.drain_done <= 1'b0;
-        job.drained = 1'b1;
-        drained++;
-        check_job(job);
+        finish_drain(job);
       end
+    endtask
+
+    task automatic finish_drain(core_job job);
+      repeat (rng.range(0, 3)) @(negedge vif.clk_i);
+      vif.drain_done <= 1'b1;
+      @(negedge vif.clk_i);
+      vif.drain_done <= 1'b0;
+      for (int half = 0; half < 2; half++) begin
+        if (abort_owner[half] == job) begin
+          abort_owner[half] = null;
+          vif.abort[half] <= 1'b0;
+        end
+      end
+      job.drained = 1'b1;
+      drained++;
+      check_job(job);
     endtask
 
     function void check_drain(core_job job, int k);
@@ -673,6 +898,32 @@ package core_tb_pkg;
     endfunction
 
     function void check_job(core_job job);
+      if (job.aborted) begin
+        for (int h = 1; h <= 2 * ALC_MAX_ITER; h++) begin
+          int most;
+          most = (h <= job.hi_ends + 1) ? job.n : 0;
+          if (job.ext_writes[h] > most || job.dec_writes[h] != job.ext_writes[h] ||
+              (h <= job.hi_ends && job.ext_writes[h] != job.n)) begin
+            fail($sformatf("%s: aborted half-iteration %0d wrote %0d extrinsics and %0d decisions",
+                           job.name, h, job.ext_writes[h], job.dec_writes[h]));
+          end
+        end
+        if (job.cancelled != 0) begin
+          fail($sformatf("%s: aborted job with a cancelled half-iteration", job.name));
+        end
+        return;
+      end
+      if (job.abort_plan != ALC_HALF_FREE && job.abort_seen < 0) begin
+        fail($sformatf("%s: the planned abort was never raised", job.name));
+      end
+      if (job.hi_ends != job.half_iters) begin
+        fail($sformatf("%s: %0d half-iterations ended, expected %0d", job.name, job.hi_ends,
+                       job.half_iters));
+      end
+      if (job.cancelled != job.expect_cancel) begin
+        fail($sformatf("%s: %0d cancelled half-iterations, expected %0d", job.name,
+                       job.cancelled, job.expect_cancel));
+      end
       for (int h = 1; h <= 2 * ALC_MAX_ITER; h++) begin
         int expect_writes;
         expect_writes = (h <= job.half_iters) ? job.n : 0;
@@ -699,9 +950,31 @@ package core_tb_pkg;
         if (!vif.rst_ni) begin
           continue;
         end
+        sample_abort();
         if (vif.hi_start) begin
           hi_start_cycle = cycle;
           in_job         = 1'b1;
+          hi_writes      = 0;
+        end
+        if (vif.dw_valid) begin
+          hi_writes++;
+        end
+        if (vif.hi_end && by_tag.exists(vif.dec_ctx.tag)) begin
+          core_job job;
+          job = by_tag[vif.dec_ctx.tag];
+          if (hi_writes == 0) begin
+            job.cancelled++;
+            cancels++;
+            if (!vif.hi_last) begin
+              fail($sformatf("%s: cancelled half-iteration without hi_last", job.name));
+            end
+          end else begin
+            job.hi_ends++;
+            if (vif.hi_last && job.es_mode != ALC_ES_OFF && job.model_stable(job.hi_ends) &&
+                job.hi_ends < 2 * job.iterations) begin
+              stable_stops++;
+            end
+          end
         end
         if (in_job && vif.load_we) begin
           overlap_cycles++;
@@ -724,6 +997,29 @@ package core_tb_pkg;
       end
     endtask
 
+    // the state of a half when the core first samples its abort
+    function void sample_abort();
+      for (int half = 0; half < 2; half++) begin
+        if (vif.abort[half] && vif.half_state[half] != ALC_HALF_FREE &&
+            by_tag.exists(vif.half_tag[half])) begin
+          core_job job;
+          job = by_tag[vif.half_tag[half]];
+          if (job.abort_seen < 0) begin
+            job.abort_seen = int'(vif.half_state[half]);
+            job.aborted    = vif.half_state[half] inside {ALC_HALF_LOADING, ALC_HALF_READY,
+                                                          ALC_HALF_DECODING};
+            abort_hits[job.abort_seen]++;
+            if (vif.half_state[half] == ALC_HALF_DECODING && vif.crc_hold) begin
+              abort_in_hold++;
+            end
+            if (vif.half_state[half] == ALC_HALF_DECODING && vif.crc_check) begin
+              abort_in_check++;
+            end
+          end
+        end
+      end
+    endfunction
+
     function void check_write();
       core_job job;
       int      h;
@@ -735,7 +1031,7 @@ package core_tb_pkg;
       job  = by_tag[vif.mon_tag];
       h    = int'(vif.mon_half_iter);
       addr = int'(vif.mon_ext_addr);
-      if (h < 1 || h > job.half_iters || addr >= job.n) begin
+      if (job.drained || h < 1 || h > job.half_iters || addr >= job.n) begin
         fail($sformatf("%s: write outside the job, half-iteration %0d address %0d",
                        job.name, h, addr));
         return;
@@ -777,6 +1073,7 @@ package core_tb_pkg;
         loader();
         drainer();
         monitor();
+        aborter();
       join_none
       while (drained < jobs.size() && cycle < watchdog) begin
         @(posedge vif.clk_i);

@@ -38,6 +38,7 @@ module tb_core;
     .load_par2_i       (vif.load_par2),
     .load_done_i       (vif.load_done),
     .load_status_i     (vif.load_status),
+    .abort_i           (vif.abort),
     .hi_start_o        (vif.hi_start),
     .hi_dec2_o         (vif.hi_dec2),
     .hi_end_o          (vif.hi_end),
@@ -71,6 +72,13 @@ module tb_core;
     .mon_half_iter_o   (vif.mon_half_iter),
     .mon_tag_o         (vif.mon_tag)
   );
+
+  assign vif.half_state[0] = u_dut.half_state[0];
+  assign vif.half_state[1] = u_dut.half_state[1];
+  assign vif.half_tag[0]   = u_dut.u_ctrl.ctx_q[0].tag;
+  assign vif.half_tag[1]   = u_dut.u_ctrl.ctx_q[1].tag;
+  assign vif.crc_hold      = u_dut.hi_hold;
+  assign vif.crc_check     = u_dut.u_ctrl.engine_q == 2'd3;  // EngCheck
 
   // ==========================================================================
   // Decision-write port checks
@@ -217,6 +225,154 @@ module tb_core;
     add_job(job);
   endfunction
 
+  function automatic void add_seeded(core_job job, int unsigned seed);
+    core_rng rng;
+    rng = new(seed);
+    if (!job.prepare(rng, int'(MAX_COUPLES))) begin
+      env.errors++;
+    end
+    env.add(job);
+  endfunction
+
+  function automatic core_job crc_job(string name, int n, int iterations, int mode, int len);
+    core_job job;
+    job = new_job(name, n, env.rng.chance(50) ? 64 : 32, env.rng.range(0, 64), iterations);
+    job.random_code(env.rng);
+    job.random_perm(env.rng);
+    job.random_scale(env.rng);
+    for (int i = 0; i < ALC_MAX_ITER; i++) begin
+      job.scale[i] = env.rng.range(10, 16);
+    end
+    job.es_mode = mode;
+    job.random_crc(env.rng, len);
+    return job;
+  endfunction
+
+  // the same job with early stop off and with a CRC that never passes
+  core_job budget_off;
+  core_job budget_crc;
+
+  function automatic void jobs_crc();
+    core_job job;
+    int      lengths[4] = '{8, 16, 24, 32};
+
+    // noiseless frames stop after the first half-iteration
+    foreach (lengths[i]) begin
+      job = crc_job($sformatf("crc%0d_first", lengths[i]), env.rng.range(48, int'(MAX_COUPLES)),
+                    4, (i % 2 == 0) ? ALC_ES_CRC : ALC_ES_EITHER, lengths[i]);
+      job.noiseless = 1'b1;
+      job.amplitude = 20;
+      add_job(job);
+      if (job.half_iters != 1) begin
+        env.fail($sformatf("%s: model stops after %0d half-iterations, the test needs 1",
+                           job.name, job.half_iters));
+      end
+    end
+
+    // no convergence by the last half-iteration
+    for (int i = 0; i < 2; i++) begin
+      job = crc_job($sformatf("crc_not_converged_%0d", i), env.rng.range(100, 300), 2,
+                    (i == 0) ? ALC_ES_CRC : ALC_ES_EITHER, 32);
+      job.amplitude = 3;
+      job.noise     = 14;
+      add_job(job);
+      if (job.status != ALC_ST_NOT_CONVERGED || job.half_iters != 4) begin
+        env.fail($sformatf("%s: model status 0x%02x after %0d half-iterations, not the corner",
+                           job.name, job.status, job.half_iters));
+      end
+    end
+
+    // mildly noisy frames in every mode, CRC profile present
+    for (int i = 0; i < 16; i++) begin
+      int mode;
+      mode = (i % 4 == 0) ? ALC_ES_STABLE : (i % 4 == 1) ? ALC_ES_OFF :
+             (i % 2 == 0) ? ALC_ES_CRC : ALC_ES_EITHER;
+      job = crc_job($sformatf("crc_mode%0d_%0d", mode, i), env.rng.range(48, int'(MAX_COUPLES)),
+                    env.rng.range(2, 6), mode, lengths[i%4]);
+      job.amplitude = env.rng.range(7, 12);
+      job.noise     = env.rng.range(6, 11);
+      add_job(job);
+    end
+
+    // cycle cost of the hold, same stimulus twice
+    budget_off = crc_job("budget_off", int'(MAX_COUPLES) - 12, 3, ALC_ES_OFF, 32);
+    budget_off.window   = 32;
+    budget_off.prologue = 32;
+    budget_off.crc_fill = 1'b0;
+    add_seeded(budget_off, 99);
+    budget_crc = new_job("budget_crc", budget_off.n, 32, 32, 3);
+    budget_crc.fb_taps = budget_off.fb_taps;
+    budget_crc.y_taps  = budget_off.y_taps;
+    budget_crc.w_taps  = budget_off.w_taps;
+    budget_crc.period  = budget_off.period;
+    budget_crc.swap_en = budget_off.swap_en;
+    budget_crc.p0      = budget_off.p0;
+    budget_crc.q       = budget_off.q;
+    budget_crc.scale   = budget_off.scale;
+    budget_crc.circ    = budget_off.circ;
+    budget_crc.circ_valid = budget_off.circ_valid;
+    budget_crc.crc_len  = 32;
+    budget_crc.crc_poly = budget_off.crc_poly;
+    budget_crc.crc_init = budget_off.crc_init;
+    budget_crc.es_mode  = ALC_ES_CRC;
+    add_seeded(budget_crc, 99);
+    if (budget_crc.half_iters != 6) begin
+      env.fail("budget_crc: the CRC passes, the test needs all half-iterations");
+    end
+  endfunction
+
+  function automatic void check_budget();
+    int rows;
+    int allowed;
+    rows    = (budget_off.n + 7) / 8;
+    allowed = (rows > budget_off.window) ? rows - budget_off.window : 0;
+    for (int h = 1; h <= 6; h++) begin
+      int extra;
+      extra = budget_crc.hi_cycles[h] - budget_off.hi_cycles[h];
+      $display("budget: N %0d W %0d half-iteration %0d, %0d cycles off, %0d with CRC, %0d allowed",
+               budget_off.n, budget_off.window, h, budget_off.hi_cycles[h],
+               budget_crc.hi_cycles[h], (h == 1) ? 0 : allowed);
+      if (extra > ((h == 1) ? 0 : allowed)) begin
+        env.fail($sformatf("budget: half-iteration %0d costs %0d cycles more", h, extra));
+      end
+    end
+  endfunction
+
+  function automatic void jobs_abort();
+    core_job         job;
+    alc_half_state_e plans[$];
+
+    plans = '{ALC_HALF_DECODING, ALC_HALF_READY, ALC_HALF_LOADING, ALC_HALF_DECODED,
+              ALC_HALF_DRAINING, ALC_HALF_DECODING, ALC_HALF_READY, ALC_HALF_DECODING,
+              ALC_HALF_LOADING, ALC_HALF_DECODING, ALC_HALF_DRAINING, ALC_HALF_DECODING};
+    foreach (plans[i]) begin
+      int mode;
+      mode = (i % 3 == 0) ? ALC_ES_CRC : (i % 3 == 1) ? ALC_ES_OFF : ALC_ES_EITHER;
+      // a long job in front lets the next one wait in READY
+      job = crc_job($sformatf("before_%0d", i), env.rng.range(200, int'(MAX_COUPLES)), 3, mode, 16);
+      job.amplitude = 10;
+      job.noise     = (i % 2 == 0) ? 6 : 10;
+      add_job(job);
+      job = crc_job($sformatf("abort_%s_%0d", plans[i].name(), i),
+                    env.rng.range(48, 200), 3, mode, 16);
+      job.amplitude  = 10;
+      job.noise      = (i % 2 == 0) ? 10 : 6;
+      job.abort_plan = plans[i];
+      // an abort right after a start meets the CRC hold
+      job.abort_delay = (plans[i] == ALC_HALF_DECODING && i % 2 == 1) ? 300 : 0;
+      add_job(job);
+      job.abort_half_iter = env.rng.range(1, (job.half_iters > 0) ? job.half_iters : 1);
+    end
+    // abort during the CRC check that follows the last half-iteration
+    job = crc_job("abort_in_check", env.rng.range(200, int'(MAX_COUPLES)), 1, ALC_ES_CRC, 24);
+    job.amplitude      = 3;
+    job.noise          = 14;
+    job.abort_plan     = ALC_HALF_DECODING;
+    job.abort_in_check = 1'b1;
+    add_job(job);
+    add_random("after_aborts", env.rng.range(48, int'(MAX_COUPLES)), 2);
+  endfunction
+
   function automatic void jobs_reset(int count);
     for (int i = 0; i < count; i++) begin
       add_random($sformatf("reset_%0d", env.id_base + i), env.rng.range(200, int'(MAX_COUPLES)),
@@ -277,6 +433,10 @@ module tb_core;
     env = new(vif, seed);
     if (test == "small") begin
       jobs_small();
+    end else if (test == "crc") begin
+      jobs_crc();
+    end else if (test == "abort") begin
+      jobs_abort();
     end else if (test == "large") begin
       jobs_large();
       env.trace_cycles = 1'b1;
@@ -297,6 +457,39 @@ module tb_core;
 
     env.run(Watchdog);
 
+    if (test == "crc") begin
+      int last_pass;
+      last_pass = 0;
+      foreach (env.jobs[i]) begin
+        if (env.jobs[i].crc_mode() && env.jobs[i].status == ALC_ST_OK &&
+            env.jobs[i].half_iters == 2 * env.jobs[i].iterations &&
+            !(env.jobs[i].es_mode == ALC_ES_EITHER &&
+              env.jobs[i].model_stable(env.jobs[i].half_iters))) begin
+          last_pass++;
+        end
+      end
+      $display("%0d jobs passed the CRC check after the last half-iteration", last_pass);
+      check_budget();
+      if (env.cancels == 0) begin
+        env.fail("no half-iteration was cancelled");
+      end
+    end
+    if (test == "abort") begin
+      alc_half_state_e states[5] = '{ALC_HALF_LOADING, ALC_HALF_READY, ALC_HALF_DECODING,
+                                     ALC_HALF_DECODED, ALC_HALF_DRAINING};
+      $display("aborts in a CRC hold: %0d, in the final CRC check: %0d", env.abort_in_hold,
+               env.abort_in_check);
+      if (env.abort_in_hold == 0 || env.abort_in_check == 0) begin
+        env.fail("no abort met a CRC hold or the final CRC check");
+      end
+      foreach (states[i]) begin
+        $display("aborts seen in %s: %0d", states[i].name(), env.abort_hits[states[i]]);
+        if (env.abort_hits[states[i]] == 0) begin
+          env.fail($sformatf("no abort hit a half in %s", states[i].name()));
+        end
+      end
+    end
+
     // one half loads while the other decodes
     if (env.overlap_cycles == 0) begin
       env.fail("no load write overlapped a decode");
@@ -308,9 +501,11 @@ module tb_core;
       $display("checked %0d extrinsic words, %0d decisions, %0d drain reads", env.ext_checked,
                env.dec_checked, env.drain_checked);
       $display("%0d load writes overlapped a decode", env.overlap_cycles);
+      $display("%0d cancelled half-iterations, %0d stable stops", env.cancels, env.stable_stops);
       foreach (env.jobs[i]) begin
-        $display("job %s: N %0d, %0d half-iterations, status 0x%02x", env.jobs[i].name,
-                 env.jobs[i].n, env.jobs[i].half_iters, env.jobs[i].status);
+        $display("job %s: N %0d, mode %0d, %0d half-iterations, status 0x%02x%s",
+                 env.jobs[i].name, env.jobs[i].n, env.jobs[i].es_mode, env.jobs[i].half_iters,
+                 env.jobs[i].status, env.jobs[i].aborted ? ", aborted" : "");
       end
       $finish(0);
     end else begin

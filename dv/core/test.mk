@@ -12,8 +12,8 @@ test-core:
 	ar rcs $$out/model/libalc_model.a $$out/model/*.o; \
 	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
 	rtl="rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
-	  rtl/alc_perm.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv \
-	  rtl/alc_siso.sv rtl/alc_core.sv"; \
+	  rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv \
+	  rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso.sv rtl/alc_core.sv"; \
 	tb="dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv"; \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \
@@ -29,10 +29,11 @@ test-core:
 	for run in "perm/tb_perm +seed=1" "perm/tb_perm +seed=2" \
 	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \
 	           "c512/tb_core +test=reset +seed=4" \
-	           "c2048/tb_core +test=large +seed=3"; do \
+	           "c512/tb_core +test=crc +seed=5" "c512/tb_core +test=abort +seed=6" \
+	           "c2048/tb_core +test=large +seed=3" "c2048/tb_core +test=crc +seed=9"; do \
 	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
 	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    grep -E '^(PASS|dvb752_rate13: half-iteration)' $$log; \
+	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|aborts|[0-9]+ jobs passed)' $$log; \
 	  else \
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
 	  fi; \

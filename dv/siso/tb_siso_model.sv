@@ -46,7 +46,12 @@ module tb_siso_model (
     .code_i     (code),
     .hi_start_i (hi_start),
     .hi_cfg_i   (hi_cfg),
+    .hi_hold_i  (1'b0),
+    .hi_cancel_i(1'b0),
     .hi_done_o  (hi_done),
+    // verilator lint_off PINCONNECTEMPTY
+    .idle_o     (),
+    // verilator lint_on PINCONNECTEMPTY
     .in_valid_i (in_valid),
     .in_ready_o (in_ready),
     .in_step_i  (in_step),

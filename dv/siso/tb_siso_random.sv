@@ -27,6 +27,9 @@ module tb_siso_random (
   logic           hi_start;
   alc_hi_cfg_t    hi_cfg;
   logic           hi_done;
+  logic           hi_hold;
+  logic           hi_cancel;
+  logic           idle;
   logic           in_valid;
   logic           in_ready;
   alc_step_in_t   in_step;
@@ -41,7 +44,10 @@ module tb_siso_random (
     .code_i     (code),
     .hi_start_i (hi_start),
     .hi_cfg_i   (hi_cfg),
+    .hi_hold_i  (hi_hold),
+    .hi_cancel_i(hi_cancel),
     .hi_done_o  (hi_done),
+    .idle_o     (idle),
     .in_valid_i (in_valid),
     .in_ready_o (in_ready),
     .in_step_i  (in_step),
@@ -95,6 +101,7 @@ module tb_siso_random (
   } job_t;
 
   job_t       jobs         [$];
+  int         cancels;
   tb_siso_ref model;
 
   int         errors;
@@ -285,6 +292,73 @@ module tb_siso_random (
   endtask
 
   // ==========================================================================
+  // Cancelled attempts
+  // ==========================================================================
+
+  // Starts the half-iteration, feeds it for a while and cancels it. A held
+  // attempt must leave every carry and boundary as it was, so the real run
+  // that follows still matches the reference. An attempt without the hold
+  // is made only before a first half-iteration, which reads no carry.
+  task automatic cancelled_attempt(job_t job, bit dec2, bit first, bit held, int scale);
+    int run_cycles;
+    int waited;
+    run_cycles = rnd_range(0, job.n + job.window + 40);
+    deadline   = cycle + WatchdogMin + 30 * (job.n + job.window + job.prologue);
+    @(negedge clk);
+    hi_cfg.dec2      = dec2;
+    hi_cfg.first     = first;
+    hi_cfg.n_couples = ALC_COUNT_W'(job.n);
+    hi_cfg.window64  = (job.window == 64);
+    hi_cfg.prologue  = 7'(job.prologue);
+    hi_cfg.scale     = ALC_SCALE_W'(scale);
+    hi_start         = 1'b1;
+    hi_hold          = held;
+    @(negedge clk);
+    hi_start = 1'b0;
+    fork
+      begin
+        drive_inputs(job, first);
+      end
+      begin
+        repeat (run_cycles) begin
+          @(negedge clk);
+          out_ready = coin();
+          if (held && out_valid) begin
+            $display("HOLD: output during a held attempt");
+            errors++;
+          end
+        end
+      end
+    join_any
+    disable fork;
+    hi_cancel = 1'b1;
+    @(negedge clk);
+    hi_cancel = 1'b0;
+    hi_hold   = 1'b0;
+    in_valid  = 1'b0;
+    out_ready = 1'b0;
+    waited    = 0;
+    while (!idle) begin
+      @(negedge clk);
+      if (out_valid) begin
+        $display("CANCEL: output after the cancel");
+        errors++;
+      end
+      waited++;
+      if (waited > 100) begin
+        $display("CANCEL: not idle 100 cycles after the cancel");
+        errors++;
+        break;
+      end
+    end
+    if (done_seen && hi_done) begin
+      $display("CANCEL: done after the cancel");
+      errors++;
+    end
+    cancels++;
+  endtask
+
+  // ==========================================================================
   // Half-iterations
   // ==========================================================================
 
@@ -321,6 +395,12 @@ module tb_siso_random (
 
       make_steps(h, job, previous);
       model.run(dec2, first, scale, steps, metas);
+
+      if (rnd_range(0, 99) < 40) begin
+        cancelled_attempt(job, dec2, first, 1'b1, scale);
+      end else if (first && rnd_range(0, 99) < 40) begin
+        cancelled_attempt(job, dec2, first, 1'b0, scale);
+      end
       if (model.bound_errors != 0) begin
         $display("REFERENCE: candidate set without a modulo maximum (job %0d h=%0d)", index, h);
         errors++;
@@ -375,6 +455,9 @@ module tb_siso_random (
     pass_o       = 1'b0;
     rst_n        = 1'b0;
     hi_start     = 1'b0;
+    hi_hold      = 1'b0;
+    hi_cancel    = 1'b0;
+    cancels      = 0;
     hi_cfg       = '0;
     in_valid     = 1'b0;
     in_step      = '0;
@@ -436,8 +519,12 @@ module tb_siso_random (
     end
 
     repeat (10) @(negedge clk);
-    $display("checked %0d results, %0d mismatches, %0d cycle-bound misses", checked, errors,
-             limit_errors);
+    $display("checked %0d results, %0d mismatches, %0d cycle-bound misses, %0d cancels", checked,
+             errors, limit_errors, cancels);
+    if (cancels == 0) begin
+      $display("no cancelled attempt was made");
+      errors++;
+    end
     pass_o = (errors == 0) && (limit_errors == 0);
     $display("%s alc_siso random steps", pass_o ? "PASS" : "FAIL");
     done_o = 1'b1;
