@@ -1,0 +1,24 @@
+# ============================================================================
+# test.mk : csr and jobq unit tests
+# ============================================================================
+
+.PHONY: test-ctrl
+
+test-ctrl: private out   = $(BUILD)/ctrl
+test-ctrl: private tests = regs ring0 reject profswap cfull cwerr descerr abort prio midreset
+test-ctrl: private rtl   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv \
+  rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_csr.sv rtl/alc_jobq_fetch.sv rtl/alc_jobq_valid.sv \
+  rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv
+test-ctrl: private tb    = dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
+  dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv
+test-ctrl:
+	@mkdir -p $(out)
+	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  -CFLAGS -O2 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(out)/obj \
+	  -o ../Vtb_ctrl $(rtl) $(tb) >$(out)/build.log 2>&1 || \
+	  { tail -n 40 $(out)/build.log; echo "FAIL test-ctrl: build"; exit 1; }
+	@fail=0; for t in $(tests); do \
+	  $(out)/Vtb_ctrl +TEST=$$t +verilator+seed+7 >$(out)/$$t.log 2>&1 || fail=1; \
+	  grep -E "^(PASS|FAIL)" $(out)/$$t.log || { echo "FAIL $$t: no verdict"; \
+	    tail -n 20 $(out)/$$t.log; fail=1; }; \
+	done; exit $$fail

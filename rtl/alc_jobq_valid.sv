@@ -1,0 +1,520 @@
+// ============================================================================
+// alc_jobq_valid.sv : descriptor validation and profile copy
+// ============================================================================
+
+`include "alc_assert.svh"
+
+module alc_jobq_valid
+  import alc_pkg::*;
+#(
+    parameter  int unsigned MAX_COUPLES   = 2048,
+    parameter  int unsigned ADDR_WIDTH    = 40,
+    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // descriptors from the fetch stage
+    input  logic                          desc_valid_i,
+    output logic                          desc_ready_o,
+    input  alc_desc_t                     desc_i,
+    input  logic      [   ALC_RING_W-1:0] desc_ring_i,
+    input  logic      [   ALC_SLOT_W-1:0] desc_slot_i,
+    input  logic                          desc_err_i,
+    input  logic      [ALC_NUM_RINGS-1:0] ring_abort_i,
+
+    // profile references and table reads
+    input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
+    output logic                        prof_take_o,
+    output logic [   ALC_PROFILE_W-1:0] prof_take_idx_o,
+    output logic                        prof_drop_o,
+    output logic [   ALC_PROFILE_W-1:0] prof_drop_idx_o,
+    output logic                        prof_rd_valid_o,
+    input  logic                        prof_rd_ready_i,
+    output logic [   ProfAddrWidth-1:0] prof_rd_addr_o,
+    input  logic                        prof_rd_data_valid_i,
+    input  logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
+
+    // accepted jobs
+    output logic         job_valid_o,
+    input  logic         job_ready_i,
+    output alc_job_ctx_t job_o,
+
+    // rejection records
+    output logic        rej_valid_o,
+    input  logic        rej_ready_i,
+    output alc_record_t rej_o
+);
+
+  // ==========================================================================
+  // Profile words in read order
+  // ==========================================================================
+
+  localparam int unsigned StepCode = 0;
+  localparam int unsigned StepP0 = 1;
+  localparam int unsigned StepQ0 = 2;
+  localparam int unsigned StepCrcPoly = 6;
+  localparam int unsigned StepCrcInit = 7;
+  localparam int unsigned StepCrcLen = 8;
+  localparam int unsigned StepCircValid = 9;
+  localparam int unsigned StepScale0 = 10;
+  localparam int unsigned StepMaskPer = 14;
+  localparam int unsigned StepPattern0 = 15;
+  localparam int unsigned StepCircRow = 21;
+  localparam int unsigned NumSteps = 22;
+  localparam int unsigned StepWidth = $clog2(NumSteps + 1);
+
+  localparam int unsigned MaskWordStride = int'(ALC_PROF_MASK_STRIDE) >> 2;
+  localparam int unsigned MinCouples = ALC_MIN_COUPLES;
+  localparam int unsigned AddrBits = 64;
+  localparam int unsigned NumAddrs = ALC_MAX_REPLICAS + 2;
+
+  function automatic logic [6:0] step_word(input logic [StepWidth-1:0] step,
+                                           input logic [ALC_MASK_IDX_W-1:0] mask,
+                                           input logic [ALC_RES_W-1:0] row);
+    logic [6:0] word;
+    logic [6:0] mask_base;
+    mask_base = 7'(ALC_PROF_MASK0 >> 2) + 7'(MaskWordStride) * 7'(mask);
+    if (step < StepWidth'(StepCrcPoly)) begin
+      word = 7'(ALC_PROF_CODE >> 2) + 7'(step);
+    end else if (step < StepWidth'(StepCircValid)) begin
+      word = 7'(ALC_PROF_CRC_POLY >> 2) + 7'(step - StepWidth'(StepCrcPoly));
+    end else if (step == StepWidth'(StepCircValid)) begin
+      word = 7'(ALC_PROF_CIRC_VALID >> 2);
+    end else if (step < StepWidth'(StepMaskPer)) begin
+      word = 7'(ALC_PROF_SCALE0 >> 2) + 7'(step - StepWidth'(StepScale0));
+    end else if (step < StepWidth'(StepCircRow)) begin
+      word = mask_base + 7'(step - StepWidth'(StepMaskPer));
+    end else begin
+      word = 7'(ALC_PROF_CIRC_ROW0 >> 2) + 7'(row);
+    end
+    return word;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    V_IDLE,
+    V_READ,
+    V_CHECK,
+    V_JOB,
+    V_REJECT
+  } state_e;
+
+  typedef struct packed {
+    logic iter_bad;
+    logic replica_bad;
+    logic llr_bad;
+    logic reenc_bad;
+    logic addr_bad;
+    logic mask_idx_bad;
+  } static_t;
+
+  state_e                                             state_q;
+  alc_job_ctx_t                                       ctx_q;
+  static_t                                            static_q;
+  logic         [ ALC_PROFILE_W-1:0]                  profile_q;
+  logic         [ALC_MASK_IDX_W-1:0]                  mask_idx_q;
+  logic         [     StepWidth-1:0]                  req_step_q;
+  logic         [     StepWidth-1:0]                  ret_step_q;
+  logic         [  ALC_PERIOD_W-1:0]                  crc_len_q;
+  logic         [               6:0]                  circ_valid_q;
+  logic         [   ALC_INDEX_W-1:0]                  p0_q;
+  logic         [               3:0][ALC_INDEX_W-1:0] q_q;
+  alc_status_e                                        status_q;
+
+  // ==========================================================================
+  // Checks on the descriptor alone
+  // ==========================================================================
+
+  static_t                                            entry_static;
+  logic                                               entry_n_bad;
+  logic         [      NumAddrs-1:0][   AddrBits-1:0] entry_addrs;
+  logic         [      NumAddrs-1:0]                  entry_addr_used;
+
+  always_comb begin
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      entry_addrs[replica]     = desc_i.llr_addr[replica];
+      entry_addr_used[replica] = (replica < int'(desc_i.replicas));
+    end
+    entry_addrs[ALC_MAX_REPLICAS] = desc_i.dec_addr;
+    entry_addr_used[ALC_MAX_REPLICAS] = 1'b1;
+    entry_addrs[ALC_MAX_REPLICAS+1] = desc_i.code_addr;
+    entry_addr_used[ALC_MAX_REPLICAS+1] = (desc_i.reenc_mode != ALC_REENC_OFF);
+
+    entry_n_bad              = (desc_i.n_couples < ALC_COUNT_W'(MinCouples)) ||
+                               (desc_i.n_couples > ALC_COUNT_W'(MAX_COUPLES));
+    entry_static.iter_bad = (desc_i.iterations == '0) || (desc_i.iterations > 5'(ALC_MAX_ITER));
+    entry_static.replica_bad = (desc_i.replicas == '0) || (desc_i.replicas > 3'(ALC_MAX_REPLICAS));
+    entry_static.llr_bad = (desc_i.llr_width < 4'd4) || (desc_i.llr_width > 4'd8);
+    entry_static.reenc_bad = (desc_i.reenc_mode == ALC_REENC_RSVD);
+    entry_static.mask_idx_bad = (desc_i.mask >= 3'(ALC_NUM_MASKS));
+    entry_static.addr_bad = 1'b0;
+    for (int unsigned index = 0; index < NumAddrs; index++) begin
+      if (entry_addr_used[index] &&
+          ((entry_addrs[index][3:0] != '0) ||
+           ((entry_addrs[index] >> ADDR_WIDTH) != '0))) begin
+        entry_static.addr_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Remainders and gcd
+  // ==========================================================================
+
+  localparam int unsigned NumRems = 6;
+
+  logic                                    rem_start;
+  logic [    NumRems-1:0][ALC_COUNT_W-1:0] rem_value;
+  logic [    NumRems-1:0]                  rem_busy;
+  logic [    NumRems-1:0]                  rem_done;
+  logic [    NumRems-1:0][  ALC_RES_W-1:0] rem_result;
+  logic                                    gcd_start;
+  logic [ALC_COUNT_W-1:0]                  gcd_modulus;
+  logic                                    gcd_busy;
+  logic                                    gcd_done;
+  logic                                    gcd_coprime;
+  logic                                    ret_take;
+
+  assign ret_take  = (state_q == V_READ) && prof_rd_data_valid_i;
+  assign rem_start = ret_take && (ret_step_q == StepWidth'(StepQ0 + 3));
+  assign gcd_start = ret_take && (ret_step_q == StepWidth'(StepP0));
+
+  // N, P0 and Q0 to Q3 modulo the trellis period
+  always_comb begin
+    rem_value[0] = ctx_q.n_couples;
+    rem_value[1] = ALC_COUNT_W'(p0_q);
+    for (int unsigned index = 0; index < 3; index++) begin
+      rem_value[2+index] = ALC_COUNT_W'(q_q[index]);
+    end
+    rem_value[5] = ALC_COUNT_W'(prof_rd_data_i[ALC_INDEX_W-1:0]);
+  end
+
+  for (genvar index = 0; index < NumRems; index++) begin : g_rem
+    alc_rem #(
+        .VALUE_WIDTH  (ALC_COUNT_W),
+        .DIVISOR_WIDTH(ALC_RES_W)
+    ) u_rem (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .start_i  (rem_start),
+        .value_i  (rem_value[index]),
+        .divisor_i(ctx_q.code.period),
+        .busy_o   (rem_busy[index]),
+        .done_o   (rem_done[index]),
+        .rem_o    (rem_result[index])
+    );
+  end
+
+  assign gcd_modulus = (ctx_q.n_couples[1:0] == 2'd0) ? (ctx_q.n_couples >> 2) : ctx_q.n_couples;
+
+  alc_gcd #(
+      .WIDTH(ALC_COUNT_W)
+  ) u_gcd (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (gcd_start),
+      .a_i      (ALC_COUNT_W'(prof_rd_data_i[ALC_INDEX_W-1:0])),
+      .b_i      (gcd_modulus),
+      .busy_o   (gcd_busy),
+      .done_o   (gcd_done),
+      .coprime_o(gcd_coprime)
+  );
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+
+  logic                               rems_ready;
+  logic        [ALC_COUNT_W-1:0]      n_value;
+  logic                               perm_range_bad;
+  logic        [            3:0][1:0] residue;
+  logic                               residues_distinct;
+  logic                               q_equal;
+  logic                               perm_bad;
+  logic                               mask_bad;
+  logic                               mode_bad;
+  logic                               code_bad;
+  logic                               circ_bad;
+  alc_status_e                        verdict;
+
+  assign rems_ready = (&rem_done) && !(|rem_busy);
+  assign n_value    = ctx_q.n_couples;
+
+  always_comb begin
+    perm_range_bad = (ALC_COUNT_W'(p0_q) >= n_value);
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (ALC_COUNT_W'(q_q[index]) >= n_value) begin
+        perm_range_bad = 1'b1;
+      end
+    end
+
+    // (P0 r + Q[r]) mod 4 without a multiplier
+    residue[0]        = q_q[0][1:0];
+    residue[1]        = p0_q[1:0] + q_q[1][1:0];
+    residue[2]        = {p0_q[0], 1'b0} + q_q[2][1:0];
+    residue[3]        = p0_q[1:0] + {p0_q[0], 1'b0} + q_q[3][1:0];
+    residues_distinct = 1'b1;
+    for (int unsigned first = 0; first < 4; first++) begin
+      for (int unsigned second = first + 1; second < 4; second++) begin
+        if (residue[first] == residue[second]) begin
+          residues_distinct = 1'b0;
+        end
+      end
+    end
+    q_equal = (q_q[0] == q_q[1]) && (q_q[0] == q_q[2]) && (q_q[0] == q_q[3]);
+
+    if (n_value[1:0] == 2'd0) begin
+      perm_bad = perm_range_bad || !gcd_coprime || !residues_distinct;
+    end else begin
+      perm_bad = perm_range_bad || !gcd_coprime || !q_equal;
+    end
+
+    mask_bad = static_q.mask_idx_bad || (ctx_q.mask.period == '0) ||
+               (ctx_q.mask.period > ALC_PERIOD_W'(ALC_MASK_LEN));
+    mode_bad = static_q.reenc_bad || (crc_len_q > ALC_PERIOD_W'(ALC_CRC_W)) ||
+               (ctx_q.es_mode[1] && (crc_len_q == '0));
+    code_bad = (ctx_q.code.period == '0) || (ctx_q.code.prologue > 7'(ALC_MAX_PROLOGUE));
+    circ_bad = !circ_valid_q[ctx_q.perm.n_mod_p];
+
+    // fixed check order, the first failure names the cause
+    if (ring_abort_i[ctx_q.ring]) begin
+      verdict = ALC_ST_ABORTED;
+    end else if (mask_bad) begin
+      verdict = ALC_ST_BAD_MASK;
+    end else if (static_q.iter_bad) begin
+      verdict = ALC_ST_BAD_ITER;
+    end else if (static_q.replica_bad) begin
+      verdict = ALC_ST_BAD_REPLICA;
+    end else if (static_q.llr_bad) begin
+      verdict = ALC_ST_BAD_LLR_FORMAT;
+    end else if (mode_bad) begin
+      verdict = ALC_ST_BAD_MODE;
+    end else if (code_bad) begin
+      verdict = ALC_ST_BAD_CODE;
+    end else if (perm_bad) begin
+      verdict = ALC_ST_BAD_PERMUTATION;
+    end else if (circ_bad) begin
+      verdict = ALC_ST_BAD_CIRCULATION;
+    end else if (static_q.addr_bad) begin
+      verdict = ALC_ST_BAD_ADDRESS;
+    end else begin
+      verdict = ALC_ST_OK;
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  logic              desc_take;
+  logic              entry_enabled;
+  logic              entry_reject;
+  alc_status_e       entry_status;
+  logic              req_fire;
+  logic              read_done;
+  logic        [1:0] q_index;
+  logic        [1:0] scale_index;
+  logic        [2:0] pattern_index;
+
+  // positions inside each group of returned words
+  assign q_index       = 2'(ret_step_q - StepWidth'(StepQ0));
+  assign scale_index   = 2'(ret_step_q - StepWidth'(StepScale0));
+  assign pattern_index = 3'(ret_step_q - StepWidth'(StepPattern0));
+
+  assign desc_ready_o  = (state_q == V_IDLE);
+  assign desc_take     = desc_valid_i && desc_ready_o;
+  assign entry_enabled = prof_enabled_i[desc_i.profile];
+
+  always_comb begin
+    entry_reject = 1'b1;
+    if (desc_err_i) begin
+      entry_status = ALC_ST_DESC_READ_ERR;
+    end else if (ring_abort_i[desc_ring_i]) begin
+      entry_status = ALC_ST_ABORTED;
+    end else if (entry_n_bad) begin
+      entry_status = ALC_ST_BAD_LENGTH;
+    end else if (!entry_enabled) begin
+      entry_status = ALC_ST_PROFILE_DISABLED;
+    end else begin
+      entry_status = ALC_ST_OK;
+      entry_reject = 1'b0;
+    end
+  end
+
+  // the reference is taken in the cycle that saw the profile enabled
+  assign prof_take_o = desc_take && !entry_reject;
+  assign prof_take_idx_o = desc_i.profile;
+
+  // the circulation row waits for N mod p
+  assign prof_rd_valid_o = (state_q == V_READ) && (req_step_q < StepWidth'(NumSteps)) &&
+                           ((req_step_q != StepWidth'(StepCircRow)) ||
+                            (rems_ready && (ret_step_q > StepWidth'(StepQ0 + 3))));
+  assign prof_rd_addr_o = {profile_q, step_word(req_step_q, mask_idx_q, rem_result[0])};
+  assign req_fire = prof_rd_valid_o && prof_rd_ready_i;
+  assign read_done = ret_take && (ret_step_q == StepWidth'(NumSteps - 1));
+
+  // dropped once the last table word sits in the context
+  assign prof_drop_o = read_done;
+  assign prof_drop_idx_o = profile_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= V_IDLE;
+      ctx_q        <= '0;
+      static_q     <= '0;
+      profile_q    <= '0;
+      mask_idx_q   <= '0;
+      req_step_q   <= '0;
+      ret_step_q   <= '0;
+      crc_len_q    <= '0;
+      circ_valid_q <= '0;
+      p0_q         <= '0;
+      q_q          <= '0;
+      status_q     <= ALC_ST_OK;
+    end else begin
+      unique case (state_q)
+        V_IDLE: begin
+          if (desc_take) begin
+            ctx_q            <= '0;
+            ctx_q.tag        <= desc_err_i ? '0 : desc_i.tag;
+            ctx_q.ring       <= desc_ring_i;
+            ctx_q.slot       <= desc_slot_i;
+            ctx_q.n_couples  <= desc_i.n_couples;
+            ctx_q.iterations <= desc_i.iterations;
+            ctx_q.es_mode    <= desc_i.es_mode;
+            ctx_q.llr_width  <= desc_i.llr_width;
+            ctx_q.lsb_scale  <= desc_i.lsb_scale;
+            ctx_q.replicas   <= desc_i.replicas;
+            ctx_q.reenc_mode <= desc_i.reenc_mode;
+            for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+              ctx_q.llr_addr[replica] <= desc_i.llr_addr[replica][ALC_ADDR_W-1:0];
+            end
+            ctx_q.dec_addr  <= desc_i.dec_addr[ALC_ADDR_W-1:0];
+            ctx_q.code_addr <= desc_i.code_addr[ALC_ADDR_W-1:0];
+            static_q        <= entry_static;
+            profile_q       <= desc_i.profile;
+            mask_idx_q      <= desc_i.mask;
+            req_step_q      <= '0;
+            ret_step_q      <= '0;
+            status_q        <= entry_status;
+            state_q         <= entry_reject ? V_REJECT : V_READ;
+          end
+        end
+
+        V_READ: begin
+          if (req_fire) begin
+            req_step_q <= req_step_q + 1'b1;
+          end
+          if (ret_take) begin
+            ret_step_q <= ret_step_q + 1'b1;
+            if (ret_step_q == StepWidth'(StepCode)) begin
+              ctx_q.code <= alc_code_t'({
+                prof_rd_data_i[2:0],
+                prof_rd_data_i[7:4],
+                prof_rd_data_i[11:8],
+                prof_rd_data_i[14:12],
+                prof_rd_data_i[16],
+                prof_rd_data_i[17],
+                prof_rd_data_i[30:24]
+              });
+            end else if (ret_step_q == StepWidth'(StepP0)) begin
+              p0_q          <= prof_rd_data_i[ALC_INDEX_W-1:0];
+              ctx_q.perm.p0 <= prof_rd_data_i[ALC_INDEX_W-1:0];
+            end else if (ret_step_q < StepWidth'(StepCrcPoly)) begin
+              q_q[q_index]          <= prof_rd_data_i[ALC_INDEX_W-1:0];
+              ctx_q.perm.q[q_index] <= prof_rd_data_i[ALC_INDEX_W-1:0];
+            end else if (ret_step_q == StepWidth'(StepCrcPoly)) begin
+              ctx_q.crc.poly <= prof_rd_data_i;
+            end else if (ret_step_q == StepWidth'(StepCrcInit)) begin
+              ctx_q.crc.init <= prof_rd_data_i;
+            end else if (ret_step_q == StepWidth'(StepCrcLen)) begin
+              crc_len_q     <= prof_rd_data_i[ALC_PERIOD_W-1:0];
+              ctx_q.crc.len <= prof_rd_data_i[ALC_CRC_LEN_W-1:0];
+            end else if (ret_step_q == StepWidth'(StepCircValid)) begin
+              circ_valid_q <= prof_rd_data_i[6:0];
+            end else if (ret_step_q < StepWidth'(StepMaskPer)) begin
+              for (int unsigned entry = 0; entry < 4; entry++) begin
+                ctx_q.scale[{scale_index, 2'(entry)}] <= prof_rd_data_i[8*entry+:ALC_SCALE_W];
+              end
+            end else if (ret_step_q == StepWidth'(StepMaskPer)) begin
+              ctx_q.mask.period <= prof_rd_data_i[ALC_PERIOD_W-1:0];
+            end else if (ret_step_q < StepWidth'(StepCircRow)) begin
+              ctx_q.mask.pattern[pattern_index] <= prof_rd_data_i;
+            end else begin
+              for (int unsigned state = 0; state < ALC_NUM_STATES; state++) begin
+                ctx_q.circ_row[state] <= prof_rd_data_i[3*state+:ALC_STATE_W];
+              end
+            end
+          end
+          if (read_done) begin
+            ctx_q.perm.n_mod_p  <= rem_result[0];
+            ctx_q.perm.p0_mod_p <= rem_result[1];
+            for (int unsigned index = 0; index < 3; index++) begin
+              ctx_q.perm.q_mod_p[index] <= rem_result[2+index];
+            end
+            ctx_q.perm.q_mod_p[3] <= rem_result[5];
+            state_q               <= V_CHECK;
+          end
+        end
+
+        V_CHECK: begin
+          if (gcd_done && !gcd_busy) begin
+            status_q <= verdict;
+            state_q  <= (verdict == ALC_ST_OK) ? V_JOB : V_REJECT;
+          end
+        end
+
+        V_JOB: begin
+          if (job_ready_i) begin
+            state_q <= V_IDLE;
+          end
+        end
+
+        default: begin
+          if (rej_ready_i) begin
+            state_q <= V_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign job_valid_o = (state_q == V_JOB);
+  assign job_o       = ctx_q;
+  assign rej_valid_o = (state_q == V_REJECT);
+
+  always_comb begin
+    rej_o        = '0;
+    rej_o.tag    = ctx_q.tag;
+    rej_o.status = status_q;
+    rej_o.ring   = ctx_q.ring;
+    rej_o.slot   = ctx_q.slot;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `ALC_ASSERT_HANDSHAKE(a_valid_job_hold, job_valid_o, job_ready_i, job_o)
+  `ALC_ASSERT_HANDSHAKE(a_valid_rej_hold, rej_valid_o, rej_ready_i, rej_o)
+  `ALC_ASSERT_HANDSHAKE(a_valid_prof_hold, prof_rd_valid_o, prof_rd_ready_i, prof_rd_addr_o)
+  `ALC_ASSERT_IMPLY(a_valid_data_expected, prof_rd_data_valid_i, state_q == V_READ)
+  `ALC_ASSERT_IMPLY(a_valid_returns_behind, ret_take, ret_step_q < req_step_q)
+  `ALC_ASSERT_IMPLY(a_valid_one_outcome, job_valid_o, !rej_valid_o)
+  `ALC_ASSERT_IMPLY(a_valid_job_ok, job_valid_o, status_q == ALC_ST_OK)
+  `ALC_ASSERT_IMPLY(a_valid_check_steps, state_q == V_CHECK, rems_ready)
+
+  // the checks use only these descriptor bits
+  logic unused_bits;
+  assign unused_bits = ^{desc_i.reserved0, desc_i.reserved0a, desc_i.reserved0b,
+                         desc_i.reserved1, desc_i.reserved3, prof_rd_data_i[31:ALC_INDEX_W]};
+
+endmodule
