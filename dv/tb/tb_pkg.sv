@@ -1,0 +1,49 @@
+// ============================================================================
+// tb_pkg.sv : top-level testbench classes
+// ============================================================================
+
+package tb_pkg;
+
+  import alc_pkg::*;
+  import alc_dpi_pkg::*;
+
+  localparam int unsigned TB_ADDR_WIDTH = 40;
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  int unsigned error_count;
+  longint      now_cycle;
+  bit          reset_expected;
+  bit          verbose;
+
+  function automatic void tb_error(string msg);
+    error_count++;
+    $display("[%0d] ERROR: %s", now_cycle, msg);
+  endfunction
+
+  function automatic void tb_info(string msg);
+    $display("[%0d] %s", now_cycle, msg);
+  endfunction
+
+  // bound core monitors, numbered as they start
+  string       core_names[$];
+
+  function automatic int register_core(string name);
+    core_names.push_back(name);
+    return core_names.size() - 1;
+  endfunction
+
+  `include "tb_axi_mem.svh"
+  `include "tb_axil_drv.svh"
+  `include "tb_profile.svh"
+  `include "tb_job.svh"
+  `include "tb_scoreboard.svh"
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+
+  // scoreboard reached by the bound core monitors
+  tb_scoreboard sb;
+
+endpackage

@@ -1,0 +1,751 @@
+// ============================================================================
+// tb_tests.svh : top-level test sequences
+// ============================================================================
+
+class tb_tests;
+
+  tb_env            env;
+  virtual tb_clk_if cif;
+
+  function new(tb_env env, virtual tb_clk_if cif);
+    this.env = env;
+    this.cif = cif;
+  endfunction
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+
+  task start();
+    env.reset();
+    env.check_identity();
+    env.setup_rings();
+    fork
+      env.consumer();
+    join_none
+  endtask
+
+  task stop();
+    env.wait_idle();
+    env.consumer_run = 1'b0;
+    env.wait_cycles(300);
+  endtask
+
+  function int random_n();
+    case ($urandom_range(5, 0))
+      0: return ALC_MIN_COUPLES;
+      1: return env.max_couples;
+      2: return $urandom_range(63, ALC_MIN_COUPLES);
+      default: return $urandom_range(env.max_couples, ALC_MIN_COUPLES);
+    endcase
+  endfunction
+
+  // DVB-RCS at N = 48 in profile 0, random legal codes elsewhere
+  task load_random_profiles(ref int profile_n[ALC_NUM_PROFILES], input int count);
+    for (int p = 0; p < count; p++) begin
+      tb_profile prof;
+      prof = new();
+      if (p == 0) begin
+        prof.set_dvb_rcs(48);
+        profile_n[p] = 48;
+      end else begin
+        prof.set_random(random_n(), env.max_couples);
+        profile_n[p] = prof.n_couples;
+      end
+      env.program_profile(p, prof);
+    end
+  endtask
+
+  function void check_cores_used(int first_job);
+    bit used[int];
+    for (int i = first_job; i < env.sb.done.size(); i++) begin
+      if (env.sb.done[i].core >= 0) used[env.sb.done[i].core] = 1'b1;
+    end
+    for (int c = 0; c < env.num_cores; c++) begin
+      if (!used.exists(c)) tb_error($sformatf("core %0d decoded no job", c));
+    end
+  endfunction
+
+  task random_batches(int batches, int jobs_per_batch, int profile_count);
+    int profile_n[ALC_NUM_PROFILES];
+    int first_job;
+    first_job = env.sb.done.size();
+    for (int b = 0; b < batches; b++) begin
+      load_random_profiles(profile_n, profile_count);
+      for (int j = 0; j < jobs_per_batch; j++) begin
+        tb_job job;
+        int    p;
+        p   = $urandom_range(profile_count - 1, 0);
+        job = env.new_job(p, profile_n[p]);
+        env.randomize_job(job);
+        env.prepare(job);
+        env.submit(job, $urandom_range(ALC_NUM_RINGS - 1, 0));
+      end
+      env.wait_idle();
+      tb_info($sformatf("batch %0d done, %0d records, %0d extrinsic and %0d decisions checked", b,
+                        env.sb.records, env.sb.ext_checked, env.sb.dec_checked));
+    end
+    check_cores_used(first_job);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task test_smoke();
+    tb_profile prof;
+    tb_job     job;
+    prof = new();
+    prof.set_dvb_rcs(752);
+    env.program_profile(0, prof);
+    job            = env.new_job(0, 752);
+    job.mask       = 0;
+    job.iterations = 4;
+    job.llr_width  = 8;
+    job.lsb_scale  = 2;
+    job.reenc_mode = ALC_REENC_MOTHER;
+    job.stim       = TB_STIM_NOISY;
+    env.prepare(job);
+    env.submit(job, 0);
+    env.wait_idle(400_000);
+  endtask
+
+  task test_random();
+    random_batches(3, 4 * env.num_cores, ALC_NUM_PROFILES);
+  endtask
+
+  task test_noiseless();
+    int profile_n[ALC_NUM_PROFILES];
+    load_random_profiles(profile_n, 4);
+    for (int j = 0; j < 12; j++) begin
+      tb_job job;
+      int    p;
+      p              = j % 4;
+      job            = env.new_job(p, profile_n[p]);
+      job.mask       = $urandom_range(2, 0);
+      job.iterations = 1;
+      job.es_mode    = ALC_ES_OFF;
+      job.llr_width  = $urandom_range(8, 4);
+      job.lsb_scale  = 63;
+      job.replicas   = $urandom_range(2, 1);
+      job.reenc_mode = (j % 2 == 0) ? ALC_REENC_MOTHER : ALC_REENC_PUNCTURE;
+      job.stim       = TB_STIM_NOISELESS;
+      env.prepare(job);
+      check_noiseless_model(job);
+      env.submit(job, j % ALC_NUM_RINGS);
+    end
+    env.wait_idle();
+  endtask
+
+  // The model itself must decode a clean codeword and re-encode it exactly.
+  function void check_noiseless_model(tb_job job);
+    int errors;
+    int code_errors;
+    errors      = 0;
+    code_errors = 0;
+    if (!job.codeword_ok) begin
+      tb_error($sformatf("tag %0h: encoder found no circulation state", job.tag));
+      return;
+    end
+    for (int k = 0; k < job.n_couples; k++) begin
+      if (alc_dpi_dec(job.h, 2, k) != job.info[k]) errors++;
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+        if (alc_dpi_code(job.h, k, s) != alc_dpi_cw(job.h, k, s)) code_errors++;
+      end
+    end
+    if (errors != 0 || code_errors != 0 || job.exp_rec[2][9] || job.exp_rec[2][31:16] != 0 ||
+        job.exp_status != ALC_ST_OK) begin
+      tb_error($sformatf({"noiseless %s: %0d couple errors, %0d re-encoded errors,",
+                          " end-state flag %0d, channel errors %0d, status %0d"},
+                         job.describe(), errors, code_errors, job.exp_rec[2][9],
+                         job.exp_rec[2][31:16], job.exp_status));
+    end
+  endfunction
+
+  // One descriptor per validation cause, each followed by a valid job.
+  task test_reject();
+    tb_profile prof[6];
+    tb_job     job;
+    int        cause;
+    int        expect_status[$];
+    foreach (prof[i]) prof[i] = new();
+    prof[0].set_dvb_rcs(48);
+    prof[1].set_dvb_rcs(48);
+    prof[1].circ_valid &= ~(1 << (48 % 7));
+    prof[2].set_dvb_rcs(48);
+    prof[2].p0 = 12;
+    prof[3].set_dvb_rcs(48);
+    prof[4].set_dvb_rcs(752);
+    prof[5].set_dvb_rcs(48);
+    prof[5].prologue = 100;
+    for (int p = 0; p < 6; p++) env.program_profile(p, prof[p], p != 3);
+
+    for (cause = 0; cause < 18; cause++) begin
+      int p;
+      int n;
+      p = 0;
+      n = 48;
+      case (cause)
+        5: p = 1;
+        6: p = 2;
+        7: p = 3;
+        8: begin
+          p = 4;
+          n = 200;
+        end
+        9: p = 5;
+        default: ;
+      endcase
+      job = env.new_job(p, n);
+      env.randomize_job(job);
+      job.es_mode = ALC_ES_OFF;
+      case (cause)
+        0: begin
+          job.n_couples = 47;
+          expect_status.push_back(ALC_ST_BAD_LENGTH);
+        end
+        1: begin
+          job.n_couples = env.max_couples + 1;
+          expect_status.push_back(ALC_ST_BAD_LENGTH);
+        end
+        2: begin
+          job.mask = 6;
+          expect_status.push_back(ALC_ST_BAD_MASK);
+        end
+        3: begin
+          job.iterations = 0;
+          expect_status.push_back(ALC_ST_BAD_ITER);
+        end
+        4: begin
+          job.iterations = 17;
+          expect_status.push_back(ALC_ST_BAD_ITER);
+        end
+        5: expect_status.push_back(ALC_ST_BAD_CIRCULATION);
+        6: expect_status.push_back(ALC_ST_BAD_PERMUTATION);
+        7: expect_status.push_back(ALC_ST_PROFILE_DISABLED);
+        8: expect_status.push_back(ALC_ST_BAD_PERMUTATION);
+        9: expect_status.push_back(ALC_ST_BAD_CODE);
+        10: begin
+          job.replicas = 0;
+          expect_status.push_back(ALC_ST_BAD_REPLICA);
+        end
+        11: begin
+          job.replicas = 5;
+          expect_status.push_back(ALC_ST_BAD_REPLICA);
+        end
+        12: begin
+          job.llr_width = 3;
+          expect_status.push_back(ALC_ST_BAD_LLR_FORMAT);
+        end
+        13: begin
+          job.llr_width = 9;
+          expect_status.push_back(ALC_ST_BAD_LLR_FORMAT);
+        end
+        14: begin
+          job.reenc_mode = 3;
+          expect_status.push_back(ALC_ST_BAD_MODE);
+        end
+        15: begin
+          job.es_mode = ALC_ES_CRC;
+          expect_status.push_back(ALC_ST_BAD_MODE);
+        end
+        default: expect_status.push_back(ALC_ST_BAD_ADDRESS);
+      endcase
+      if (cause == 16) job.dec_offset = 4;
+      if (cause == 17) job.llr_offset = 64'd1 << env.address_width;
+      env.prepare(job);
+      if (job.exp_status != expect_status[$]) begin
+        tb_error($sformatf("model gives status %02h for rejection case %0d, expected %02h",
+                           job.exp_status, cause, expect_status[$]));
+      end
+      env.submit(job, cause % ALC_NUM_RINGS);
+
+      job = env.new_job(0, 48);
+      env.randomize_job(job);
+      env.prepare(job);
+      env.submit(job, cause % ALC_NUM_RINGS);
+    end
+    env.wait_idle();
+
+    // a disabled profile without references takes table writes
+    env.axil.write(ALC_REG_PROFILE_BASE + 3 * ALC_REG_PROFILE_STRIDE + ALC_PROF_P0, 32'd11);
+    env.axil.read_check(ALC_REG_PROFILE_BASE + 3 * ALC_REG_PROFILE_STRIDE + ALC_PROF_STATUS, 0,
+                        32'h0000_FF03);
+  endtask
+
+  task test_reset();
+    int          profile_n[ALC_NUM_PROFILES];
+    logic [31:0] data;
+    int          resp;
+    load_random_profiles(profile_n, 4);
+    for (int j = 0; j < 3 * env.num_cores; j++) begin
+      tb_job job;
+      int    p;
+      p   = j % 4;
+      job = env.new_job(p, profile_n[p]);
+      env.randomize_job(job);
+      env.prepare(job);
+      env.submit(job, j % ALC_NUM_RINGS);
+    end
+    env.wait_cycles(2500);
+
+    // reset with a register read in flight
+    env.consumer_run = 1'b0;
+    env.drain_lock.get();
+    reset_expected   = 1'b1;
+    fork
+      env.axil.read_raw(ALC_REG_STATUS, data, resp);
+    join_none
+    env.wait_cycles(1);
+    cif.rst_n <= 1'b0;
+    env.wait_cycles(6);
+    env.sb.abandon_all();
+    tb_info("reset asserted in mid-traffic");
+
+    // access presented in the first cycle after reset
+    env.axil.delay_pct = 0;
+    cif.rst_n <= 1'b1;
+    fork
+      env.axil.read(ALC_REG_ID, data);
+      env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0001_2345);
+    join
+    if (data != ALC_ID_VALUE) tb_error($sformatf("ID reads %h after reset", data));
+    env.axil.delay_pct = 30;
+    reset_expected     = 1'b0;
+    env.drain_lock.put();
+    env.axil.read_check(ALC_REG_WDOG_LIMIT, 32'h0001_2345);
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'd0);
+    env.axil.read_check(ALC_REG_STATUS, 32'd0);
+    env.axil.read_check(ALC_REG_CORE_BUSY, 32'd0);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'd0);
+    env.axil.read_check(ALC_REG_RING_BASE + ALC_RING_CONS, 32'd0);
+    env.axil.read_check(ALC_REG_RING_BASE + ALC_RING_CTRL, 32'd0);
+    env.axil.read_check(ALC_REG_PROFILE_BASE + ALC_PROF_STATUS, 32'd0);
+    env.wait_cycles(50);
+
+    // traffic after reset must run as from power-up
+    env.setup_rings();
+    fork
+      env.consumer();
+    join_none
+    random_batches(1, 2 * env.num_cores, 4);
+  endtask
+
+  // Several jobs per core, so that one half loads while the other decodes.
+  task test_pingpong();
+    tb_profile prof;
+    int        overlaps[int];
+    int        large_n;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    prof.prologue = 16;
+    env.program_profile(0, prof);
+    prof = new();
+    prof.set_random(512, 512);
+    prof.window64 = 1;
+    env.program_profile(1, prof);
+    large_n = prof.n_couples;
+    for (int j = 0; j < 4 * env.num_cores; j++) begin
+      tb_job job;
+      job            = (j % 4 == 3) ? env.new_job(0, 48) : env.new_job(1, large_n);
+      job.mask       = 0;
+      job.iterations = 3;
+      job.reenc_mode = j % 3;
+      job.lsb_scale  = 2;
+      env.prepare(job);
+      env.submit(job, 0, 1'b0);
+    end
+    env.ring_doorbell(0);
+    env.wait_idle();
+
+    foreach (env.sb.done[a]) begin
+      foreach (env.sb.done[b]) begin
+        tb_job first;
+        tb_job second;
+        first  = env.sb.done[a];
+        second = env.sb.done[b];
+        if (a == b || first.core < 0 || first.core != second.core) continue;
+        if (second.first_mon > first.last_mon &&
+            second.llr_region[0].last_read < first.last_mon) begin
+          overlaps[first.core] = 1;
+        end
+      end
+    end
+    for (int c = 0; c < env.num_cores; c++) begin
+      if (!overlaps.exists(c)) tb_error($sformatf("core %0d never loaded while decoding", c));
+    end
+  endtask
+
+  task test_memstress();
+    env.mem.set_random(25, 60, 400);
+    env.axil.delay_pct = 60;
+    random_batches(2, 3 * env.num_cores, 6);
+  endtask
+
+  // SLVERR on one replica stream and on one decision buffer
+  task test_errors();
+    tb_profile prof;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    for (int j = 0; j < 6; j++) begin
+      tb_job job;
+      job = env.new_job(0, 48);
+      env.randomize_job(job);
+      job.es_mode = ALC_ES_OFF;
+      env.prepare(job);
+      case (j % 3)
+        1: begin
+          job.inject = ALC_ST_LLR_READ_ERR;
+          env.mem.err_read.push_back(job.llr_region[job.replicas-1]);
+        end
+        2: begin
+          job.inject = ALC_ST_WRITE_ERR;
+          env.mem.err_write.push_back(job.dec_region);
+        end
+        default: ;
+      endcase
+      env.submit(job, j % ALC_NUM_RINGS);
+    end
+    env.wait_idle();
+    env.mem.err_read.delete();
+    env.mem.err_write.delete();
+  endtask
+
+  task stop_consumer();
+    env.consumer_run = 1'b0;
+    env.wait_cycles(300);
+  endtask
+
+  task poll(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] value,
+            input int max_polls, output logic [31:0] data);
+    int polls;
+    polls = 0;
+    do begin
+      env.wait_cycles(16);
+      env.axil.read(addr, data);
+      polls++;
+    end while ((data & mask) != value && polls < max_polls);
+    if ((data & mask) != value) begin
+      tb_error($sformatf("register %h stays %h, waiting for %h under mask %h", addr, data, value,
+                         mask));
+    end
+  endtask
+
+  // A failed record write holds PROD until software clears the error.
+  task test_cwerr();
+    tb_profile   prof;
+    tb_job       job;
+    logic [31:0] data;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    stop_consumer();
+    env.axil.read(ALC_REG_IRQ_STATUS, data);
+    env.axil.write(ALC_REG_IRQ_STATUS, data);
+    env.mem.err_write.push_back(env.cring_region);
+
+    job = env.new_job(0, 48);
+    env.randomize_job(job);
+    job.es_mode = ALC_ES_OFF;
+    env.prepare(job);
+    env.submit(job, 1);
+    poll(ALC_REG_CWERR_SLOT, 32'h8000_0000, 32'h8000_0000, 2000, data);
+    if (data[15:0] != 16'(env.cring_cons)) begin
+      tb_error($sformatf("CWERR_SLOT reads %h, expected slot %0d", data, env.cring_cons));
+    end
+    env.axil.read_check(ALC_REG_CWERR_TAG, job.tag);
+    env.axil.read_check(ALC_REG_STATUS, 32'h4, 32'h4);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h8, 32'h8);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons));
+    if (!env.cif.irq) tb_error("interrupt low with CWRITE_ERR pending and enabled");
+    env.wait_cycles(500);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons));
+
+    // clearing the error retries the same record at the same slot
+    env.mem.err_write.delete();
+    env.axil.write(ALC_REG_CWERR_SLOT, 32'h8000_0000);
+    fork
+      env.consumer();
+    join_none
+    env.wait_idle();
+    env.axil.read_check(ALC_REG_STATUS, 32'h0, 32'h4);
+    env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h0, 32'h8000_0000);
+  endtask
+
+  // A descriptor read error completes its slot with TAG zero and halts the ring.
+  task test_desc_err();
+    tb_profile   prof;
+    tb_job       job;
+    logic [15:0] block;
+    logic [31:0] data;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    block = ALC_REG_RING_BASE + 2 * ALC_REG_RING_STRIDE;
+
+    job = env.new_job(0, 48);
+    env.randomize_job(job);
+    env.prepare(job);
+    job.inject = ALC_ST_DESC_READ_ERR;
+    env.mem.err_read.push_back(env.ring_region[2]);
+    env.submit(job, 2);
+    for (int j = 0; j < 3; j++) begin
+      tb_job other;
+      other = env.new_job(0, 48);
+      env.randomize_job(other);
+      env.prepare(other);
+      env.submit(other, j % 2);
+    end
+    env.wait_idle();
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h2, 32'h3);
+    env.axil.read_check(block + ALC_RING_CONS, 32'd1);
+
+    // disabling clears HALTED, and the ring runs again once re-enabled
+    env.mem.err_read.delete();
+    env.axil.write(block + ALC_RING_CTRL, 32'd0);
+    poll(block + ALC_RING_STATUS, 32'hF, 32'h0, 200, data);
+    env.axil.write(block + ALC_RING_CTRL, 32'd1);
+    job = env.new_job(0, 48);
+    env.randomize_job(job);
+    env.prepare(job);
+    env.submit(job, 2);
+    env.wait_idle();
+  endtask
+
+  function tb_job long_job(int p, int n);
+    tb_job job;
+    job            = env.new_job(p, n);
+    job.mask       = 0;
+    job.iterations = 8;
+    job.es_mode    = ALC_ES_OFF;
+    job.lsb_scale  = 2;
+    job.reenc_mode = ALC_REENC_MOTHER;
+    env.prepare(job);
+    return job;
+  endfunction
+
+  // Abort of ring 1 while its jobs decode beside jobs of ring 0
+  task test_abort();
+    tb_profile   prof;
+    tb_job       aborted[$];
+    logic [15:0] block;
+    logic [31:0] data;
+    int          large_n;
+    longint      abort_start;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    prof = new();
+    prof.set_random(env.max_couples / 2, env.max_couples);
+    env.program_profile(1, prof);
+    large_n = prof.n_couples;
+    block   = ALC_REG_RING_BASE + ALC_REG_RING_STRIDE;
+
+    for (int j = 0; j < 10; j++) begin
+      tb_job job;
+      job           = long_job(1, large_n);
+      job.may_abort = 1'b1;
+      aborted.push_back(job);
+      env.submit(job, 1);
+    end
+    for (int j = 0; j < 4; j++) env.submit(long_job(j % 2, (j % 2 == 0) ? 48 : large_n), 0);
+    env.wait_cycles(3000);
+
+    // Jobs stop at their next step boundary, so the abort must finish well
+    // inside one half-iteration plus the memory round trips.
+    stop_consumer();
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    abort_start = cif.cycle;
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 4000, data);
+    if (cif.cycle - abort_start > 4000) begin
+      tb_error($sformatf("ring abort took %0d cycles", cif.cycle - abort_start));
+    end
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h20, 32'h20);
+    env.axil.read(block + ALC_RING_CONS, data);
+    tb_info($sformatf("ring 1 aborted with CONS %0d of %0d", data[15:0], env.ring_prod[1]));
+    foreach (aborted[j]) begin
+      if (aborted[j].slot >= int'(data[15:0])) env.sb.forget(aborted[j]);
+    end
+    fork
+      env.consumer();
+    join_none
+    env.wait_idle();
+
+    // PROD is wound back to CONS first, or the ring would fetch the
+    // descriptors that the abort skipped as soon as it is enabled
+    env.ring_prod[1] = int'(data[15:0]);
+    env.ring_doorbell(1);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    env.submit(long_job(0, 48), 1);
+    env.wait_idle();
+  endtask
+
+  // The watchdog ends a long job and leaves a short one alone.
+  task test_watchdog();
+    tb_profile prof;
+    int        large_n;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    prof = new();
+    prof.set_random(env.max_couples, env.max_couples);
+    env.program_profile(1, prof);
+    large_n = prof.n_couples;
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'd6000);
+    env.axil.read_check(ALC_REG_WDOG_LIMIT, 32'd6000);
+    for (int j = 0; j < 4; j++) begin
+      tb_job job;
+      if (j % 2 == 0) begin
+        job            = env.new_job(0, 48);
+        env.randomize_job(job);
+        job.iterations = 1;
+        job.replicas   = 1;
+        env.prepare(job);
+      end else begin
+        job        = long_job(1, large_n);
+        job.inject = ALC_ST_TIMEOUT;
+      end
+      env.submit(job, 0);
+    end
+    env.wait_idle();
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'd0);
+  endtask
+
+  function bit profile_pending(int p);
+    foreach (env.sb.jobs[tag]) if (env.sb.jobs[tag].profile == p) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Profile 1 is disabled while jobs of it are queued, so each of them
+  // decodes with the old tables or is rejected as disabled. The new tables
+  // go in only once every old job has its record, because a descriptor still
+  // waiting for validation would legally pick them up.
+  task test_profile_swap();
+    int profile_n[ALC_NUM_PROFILES];
+    load_random_profiles(profile_n, 2);
+    for (int round = 0; round < 3; round++) begin
+      tb_profile prof;
+      for (int j = 0; j < 10; j++) begin
+        tb_job job;
+        int    p;
+        p   = (j % 3 == 0) ? 0 : 1;
+        job = env.new_job(p, profile_n[p]);
+        env.randomize_job(job);
+        job.iterations  = $urandom_range(3, 1);
+        job.may_disable = (p == 1);
+        env.prepare(job);
+        env.submit(job, $urandom_range(ALC_NUM_RINGS - 1, 0));
+      end
+      env.wait_cycles($urandom_range(1500, 200));
+      env.disable_profile(1);
+      while (profile_pending(1)) env.wait_cycles(64);
+      prof = new();
+      prof.set_random(random_n(), env.max_couples);
+      profile_n[1] = prof.n_couples;
+      env.program_profile(1, prof);
+    end
+    env.wait_idle();
+  endtask
+
+  task test_full();
+    random_batches(1, 2 * env.num_cores + 4, ALC_NUM_PROFILES);
+  endtask
+
+  // ==========================================================================
+  // Measurements
+  // ==========================================================================
+
+  function tb_job perf_job(int iterations);
+    tb_job job;
+    job            = env.new_job(0, 752);
+    job.mask       = 0;
+    job.iterations = iterations;
+    job.es_mode    = ALC_ES_OFF;
+    job.llr_width  = 8;
+    job.lsb_scale  = 2;
+    job.replicas   = 1;
+    job.reenc_mode = ALC_REENC_MOTHER;
+    job.stim       = TB_STIM_NOISY;
+    env.prepare(job);
+    return job;
+  endfunction
+
+  task test_perf_tput();
+    tb_profile prof;
+    tb_job     jobs[$];
+    longint    done_cycles[$];
+    int        total;
+    int        skip;
+    longint    start;
+    longint    stop_cycle;
+    real       mbps;
+    env.mem.set_fixed(200);
+    env.axil.delay_pct = 0;
+    prof = new();
+    prof.set_dvb_rcs(752);
+    env.program_profile(0, prof);
+    total = 4 * env.num_cores;
+    skip  = env.num_cores;
+    for (int j = 0; j < total; j++) begin
+      jobs.push_back(perf_job(8));
+      env.submit(jobs[$], j % ALC_NUM_RINGS);
+    end
+    env.wait_idle();
+    foreach (jobs[j]) done_cycles.push_back(jobs[j].done_cycle);
+    done_cycles.sort();
+    start      = done_cycles[skip-1];
+    stop_cycle = done_cycles[total-1];
+    mbps       = real'(2 * 752 * (total - skip)) * 533.0 / real'(stop_cycle - start);
+    tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
+                      total - skip, stop_cycle - start, mbps));
+    if (mbps < 850.0) tb_info("PERF throughput misses its target");
+  endtask
+
+  task test_perf_latency();
+    tb_profile prof;
+    tb_job     job;
+    longint    latency;
+    env.mem.set_fixed(200);
+    env.axil.delay_pct = 0;
+    prof = new();
+    prof.set_dvb_rcs(752);
+    env.program_profile(0, prof);
+    job = perf_job(6);
+    env.submit(job, 0);
+    env.wait_idle();
+    latency = env.cring_region.last_write - job.llr_region[0].last_read;
+    tb_info($sformatf("PERF latency: %0d cycles from last LLR beat to record (target 11500)",
+                      latency));
+    if (latency > 11500) tb_info("PERF latency misses its target");
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task run(string name);
+    start();
+    case (name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "noiseless": test_noiseless();
+      "reject": test_reject();
+      "reset": test_reset();
+      "pingpong": test_pingpong();
+      "memstress": test_memstress();
+      "errors": test_errors();
+      "cwerr": test_cwerr();
+      "desc_err": test_desc_err();
+      "abort": test_abort();
+      "watchdog": test_watchdog();
+      "profile_swap": test_profile_swap();
+      "full": test_full();
+      "perf_tput": test_perf_tput();
+      "perf_latency": test_perf_latency();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    stop();
+  endtask
+
+endclass

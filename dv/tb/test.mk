@@ -1,0 +1,61 @@
+# ============================================================================
+# test.mk : alc_top testbench builds and test runs
+# ============================================================================
+
+VERILATOR   ?= verilator
+TB_DIR      := $(or $(BUILD),build)/tb
+TB_LIST     := dv/tb/tests.list
+TB_RTL      := $(if $(wildcard rtl/alc.f),-f rtl/alc.f,\
+               rtl/alc_pkg.sv $(filter-out rtl/alc_pkg.sv,$(wildcard rtl/*.sv)))
+TB_SV       := dv/model/alc_dpi_pkg.sv dv/tb/tb_clk_if.sv dv/tb/tb_axil_if.sv \
+               dv/tb/tb_axi_if.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv dv/tb/tb_top.sv
+TB_C        := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c
+TB_DEPS     := $(TB_SV) $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h rtl/*.sv rtl/*.svh rtl/*.f)
+
+# Lint belongs to the lint target, so warnings do not stop a test build. Low
+# C++ optimization halves the build time, and the runs stay short.
+TB_VFLAGS   := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/model \
+               --top-module tb_top -CFLAGS "-I$(CURDIR)/dv/model" \
+               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# build name, cores, couples
+TB_BUILDS   := c2:2:1024 c4:4:512 c16:16:2048
+
+define TB_BUILD_RULE
+$(TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top: $(TB_DEPS)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(TB_VFLAGS) -GNUM_CORES=$(word 2,$(subst :, ,$(1))) \
+	  -GMAX_COUPLES=$(word 3,$(subst :, ,$(1))) $(TB_RTL) $(TB_SV) $(TB_C) \
+	  --Mdir $$(@D) -o Vtb_top > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach b,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(b))))
+
+# Runs every test of one target from the list and fails if any run fails.
+define TB_RUN
+	@fail=0; \
+	while read -r name build seed cycles target; do \
+	  case "$$name" in ''|\#*) continue;; esac; \
+	  [ "$$target" = "$(1)" ] || continue; \
+	  log=$(TB_DIR)/$$build/$$name.log; \
+	  $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
+	    +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  grep -h "PERF" $$log || true; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
+	  else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; fail=1; fi; \
+	done < $(TB_LIST); \
+	exit $$fail
+endef
+
+.PHONY: test-top test-top-full perf-top
+
+test-top: $(TB_DIR)/c2/Vtb_top $(TB_DIR)/c4/Vtb_top
+	$(call TB_RUN,top)
+
+test-top-full: $(TB_DIR)/c16/Vtb_top
+	$(call TB_RUN,full)
+
+perf-top: $(TB_DIR)/c16/Vtb_top
+	$(call TB_RUN,perf)
+
+perf: perf-top
