@@ -1,0 +1,25 @@
+# ============================================================================
+# dma_rd_long.sby : alc_dma read path, full bursts, bounded
+# ============================================================================
+
+[options]
+mode bmc
+depth 12
+timeout 400
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -D ALC_FORMAL alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_dma_rd.sv alc_fv_dma_rd.sv --top alc_fv_dma_rd
+prep -top alc_fv_dma_rd
+
+[files]
+build/formal/src/alc_assert.svh
+build/formal/src/alc_pkg.sv
+build/formal/src/alc_fifo.sv
+build/formal/src/alc_rr_arb.sv
+build/formal/src/alc_ram_1r1w.sv
+build/formal/src/alc_dma_rd.sv
+dv/formal/alc_fv_assume.svh
+dv/formal/alc_fv_dma_rd.sv

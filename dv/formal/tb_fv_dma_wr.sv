@@ -1,0 +1,134 @@
+// ============================================================================
+// tb_fv_dma_wr.sv : random replay of the alc_dma write path properties
+// ============================================================================
+
+module tb_fv_dma_wr;
+
+  import alc_pkg::*;
+
+  localparam int unsigned NumClients = 3;
+  localparam int unsigned AddrWidth = 16;
+  localparam int unsigned Cycles = 40_000;
+
+  logic                                        clk_i = 1'b0;
+  logic                                        rst_ni = 1'b0;
+  logic        [NumClients-1:0]                req_valid;
+  logic        [NumClients-1:0][AddrWidth-1:0] req_addr;
+  logic        [NumClients-1:0][ALC_LEN_W-1:0] req_len;
+  logic        [NumClients-1:0]                beat_valid;
+  logic        [NumClients-1:0]                req_ready;
+  logic        [NumClients-1:0]                beat_ready;
+  logic        [NumClients-1:0]                rsp_valid;
+  logic                                        awready;
+  logic                                        wready;
+  logic                                        bvalid;
+  logic        [  ALC_ID_W-1:0]                bid;
+  logic        [           1:0]                bresp;
+  logic                                        awvalid;
+  logic                                        wvalid;
+  logic        [NumClients-1:0]                cl_open;
+  logic        [NumClients-1:0]                cl_moving;
+  logic        [NumClients-1:0]                id_ready;
+  logic        [NumClients-1:0]                req_taken_q;
+  logic        [NumClients-1:0]                beat_taken_q;
+  int unsigned                                 responses = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  alc_fv_dma_wr #(
+    .NUM_CLIENTS(NumClients)
+  ) u_harness (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .wr_req_valid_i (req_valid),
+    .wr_req_addr_i  (req_addr),
+    .wr_req_len_i   (req_len),
+    .wr_valid_i     (beat_valid),
+    .wr_req_ready_o (req_ready),
+    .wr_ready_o     (beat_ready),
+    .wr_rsp_valid_o (rsp_valid),
+    .m_axi_awready_i(awready),
+    .m_axi_wready_i (wready),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_wvalid_o (wvalid),
+    .cl_open_o      (cl_open),
+    .cl_moving_o    (cl_moving),
+    .id_ready_o     (id_ready)
+  );
+
+  always @(posedge clk_i) begin
+    req_taken_q  <= req_valid & req_ready;
+    beat_taken_q <= beat_valid & beat_ready;
+    responses    <= responses + $countones(rsp_valid);
+  end
+
+  // ==========================================================================
+  // Clients and subordinate
+  // ==========================================================================
+
+  // The tb sees the open and moving flags after the edge, so it holds a
+  // beat that was offered and not yet taken on its own.
+  task automatic drive();
+    int unsigned pick;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (!req_valid[c] || req_taken_q[c]) begin
+        logic [7:0] line;
+        line         = 8'($urandom());
+        req_valid[c] = ($urandom_range(3) == 0);
+        req_addr[c]  = {4'($urandom()), line, 4'd0};
+        req_len[c]   = ALC_LEN_W'($urandom());
+        if (int'(line) + int'(req_len[c]) > 255) begin
+          req_len[c] = ALC_LEN_W'(255 - int'(line));
+        end
+      end
+      if (cl_moving[c] || (beat_valid[c] && !beat_taken_q[c] && cl_open[c])) begin
+        beat_valid[c] = 1'b1;
+      end else begin
+        beat_valid[c] = cl_open[c] && ($urandom_range(1) == 0);
+      end
+    end
+    awready = ($urandom_range(3) != 0);
+    wready = ($urandom_range(3) != 0);
+
+    bvalid = 1'b0;
+    pick = $urandom_range(NumClients - 1);
+    for (int unsigned step = 0; step < NumClients; step++) begin
+      int unsigned c;
+      c = (pick + step) % NumClients;
+      if (!bvalid && id_ready[c] && $urandom_range(1) == 0) begin
+        bvalid = 1'b1;
+        bid    = ALC_ID_W'(c);
+        bresp  = ($urandom_range(15) == 0) ? 2'b10 : 2'b00;
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(1));
+    req_valid  = '0;
+    req_addr   = '0;
+    req_len    = '0;
+    beat_valid = '0;
+    awready    = 1'b0;
+    wready     = 1'b0;
+    bvalid     = 1'b0;
+    bid        = '0;
+    bresp      = '0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk_i);
+      drive();
+    end
+    if (responses < Cycles / 40) begin
+      $display("FAIL tb_fv_dma_wr: only %0d responses", responses);
+      $fatal(1);
+    end
+    $display("PASS tb_fv_dma_wr: %0d responses", responses);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,49 @@
+# ============================================================================
+# test.mk : SymbiYosys proofs and their Verilator replay
+# ============================================================================
+
+.PHONY: formal
+
+# yosys-slang has no $onehot0, so the formal copy of the RTL spells it out
+# with an equivalent expression. Nothing else in the copy changes. The sby
+# files name the copy by its path under build/formal.
+formal:
+	@set -e; out=$(or $(BUILD),build)/formal; mkdir -p $$out/src $$out/sim; \
+	[ "$$out" = build/formal ] || { echo "FAIL formal: sby files expect build/formal"; exit 1; }; \
+	for f in rtl/*.sv rtl/*.svh; do \
+	  sed "s/\$$onehot0(\([A-Za-z_][A-Za-z_0-9]*\))/((\1 \& (\1 - 1'b1)) == '0)/g" \
+	    $$f > $$out/src/$$(basename $$f); \
+	done; \
+	fail=0; \
+	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long; do \
+	  start=$$(date +%s); \
+	  if TMPDIR=/tmp timeout 900 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby \
+	      > $$out/$$p.log 2>&1 && grep -q 'DONE (PASS' $$out/$$p.log \
+	     && ! grep -qE 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' $$out/$$p.log; then \
+	    echo "PASS formal $$p ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    grep -E 'failed|ERROR|UNKNOWN|TIMEOUT|rror:' $$out/$$p.log | tail -n 8; \
+	    echo "FAIL formal $$p ($$(( $$(date +%s) - start )) s)"; fail=1; \
+	  fi; \
+	done; \
+	for t in fifo rr_arb core_ctrl dma_rd dma_wr; do \
+	  dma="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv"; \
+	  case $$t in \
+	    fifo) srcs="rtl/alc_fifo.sv";; \
+	    rr_arb) srcs="rtl/alc_rr_arb.sv";; \
+	    core_ctrl) srcs="rtl/alc_pkg.sv rtl/alc_core_ctrl.sv";; \
+	    dma_rd) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_dma_rd.sv";; \
+	    dma_wr) srcs="$$dma rtl/alc_dma_wr.sv";; \
+	  esac; \
+	  log=$$out/sim/$$t.log; \
+	  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	       -Irtl -Idv/formal --top-module tb_fv_$$t -CFLAGS -O1 --Mdir $$out/sim/$$t -o tb \
+	       $$srcs dv/formal/alc_fv_$$t.sv dv/formal/tb_fv_$$t.sv > $$out/sim/$$t.build.log 2>&1 \
+	     && timeout 120 $$out/sim/$$t/tb > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    grep '^PASS' $$log; \
+	  else \
+	    tail -n 20 $$out/sim/$$t.build.log $$log 2>/dev/null | tail -n 20; \
+	    echo "FAIL tb_fv_$$t"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
