@@ -8,6 +8,8 @@ alc_ram_1r1w.sv
 alc_crc.sv
 alc_gcd.sv
 alc_rem.sv
+alc_csr_prof.sv
+alc_csr_ring.sv
 alc_csr.sv
 alc_jobq_fetch.sv
 alc_jobq_valid.sv

@@ -78,7 +78,6 @@ module alc_csr
   localparam int unsigned WordWidth = ALC_LITE_ADDR_W - 2;
   localparam int unsigned RefWidth = 8;
   localparam int unsigned IrqWidth = 8;
-  localparam int unsigned ProfWords = 128;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -218,62 +217,52 @@ module alc_csr
   // State
   // ==========================================================================
 
-  logic                                                   live_q;
+  logic                                             live_q;
 
-  logic                                                   aw_held_q;
-  logic        [ ALC_LITE_ADDR_W-1:0]                     aw_addr_q;
-  logic                                                   w_held_q;
-  logic        [       DataWidth-1:0]                     w_data_q;
-  logic        [       StrbWidth-1:0]                     w_strb_q;
-  wr_state_e                                              wr_state_q;
-  logic        [       DataWidth-1:0]                     wr_merge_q;
-  logic        [                 1:0]                     b_resp_q;
+  logic                                             aw_held_q;
+  logic        [ ALC_LITE_ADDR_W-1:0]               aw_addr_q;
+  logic                                             w_held_q;
+  logic        [       DataWidth-1:0]               w_data_q;
+  logic        [       StrbWidth-1:0]               w_strb_q;
+  wr_state_e                                        wr_state_q;
+  logic        [       DataWidth-1:0]               wr_merge_q;
+  logic        [                 1:0]               b_resp_q;
 
-  logic                                                   ar_held_q;
-  logic        [ ALC_LITE_ADDR_W-1:0]                     ar_addr_q;
-  rd_state_e                                              rd_state_q;
-  logic        [       DataWidth-1:0]                     r_data_q;
-  logic        [                 1:0]                     r_resp_q;
+  logic                                             ar_held_q;
+  logic        [ ALC_LITE_ADDR_W-1:0]               ar_addr_q;
+  rd_state_e                                        rd_state_q;
+  logic        [       DataWidth-1:0]               r_data_q;
+  logic        [                 1:0]               r_resp_q;
 
-  logic                                                   dispatch_hold_q;
-  logic        [        IrqWidth-1:0]                     irq_enable_q;
-  logic        [        IrqWidth-1:0]                     irq_status_q;
-  logic                                                   err_valid_q;
-  logic                                                   err_overflow_q;
-  alc_status_e                                            err_code_q;
-  logic        [      ALC_SLOT_W-1:0]                     err_slot_q;
-  logic        [      ALC_RING_W-1:0]                     err_ring_q;
-  logic        [       ALC_TAG_W-1:0]                     err_tag_q;
-  logic        [      ALC_WDOG_W-1:0]                     wdog_limit_q;
-  logic                                                   cwerr_pending_q;
-  logic        [      ALC_SLOT_W-1:0]                     cwerr_slot_q;
-  logic        [       ALC_TAG_W-1:0]                     cwerr_tag_q;
+  logic                                             dispatch_hold_q;
+  logic        [        IrqWidth-1:0]               irq_enable_q;
+  logic        [        IrqWidth-1:0]               irq_status_q;
+  logic                                             err_valid_q;
+  logic                                             err_overflow_q;
+  alc_status_e                                      err_code_q;
+  logic        [      ALC_SLOT_W-1:0]               err_slot_q;
+  logic        [      ALC_RING_W-1:0]               err_ring_q;
+  logic        [       ALC_TAG_W-1:0]               err_tag_q;
+  logic        [      ALC_WDOG_W-1:0]               wdog_limit_q;
+  logic                                             cwerr_pending_q;
+  logic        [      ALC_SLOT_W-1:0]               cwerr_slot_q;
+  logic        [       ALC_TAG_W-1:0]               cwerr_tag_q;
 
-  logic        [   ALC_NUM_RINGS-1:0][    ALC_ADDR_W-1:0] ring_base_q;
-  logic        [   ALC_NUM_RINGS-1:0][ALC_LOG2SIZE_W-1:0] ring_size_q;
-  logic        [   ALC_NUM_RINGS-1:0][    ALC_SLOT_W-1:0] ring_prod_q;
-  logic        [   ALC_NUM_RINGS-1:0]                     ring_enable_q;
-  logic        [   ALC_NUM_RINGS-1:0]                     ring_abort_q;
-
-  logic        [      ALC_ADDR_W-1:0]                     cring_base_q;
-  logic        [  ALC_LOG2SIZE_W-1:0]                     cring_size_q;
-  logic        [      ALC_SLOT_W-1:0]                     cring_cons_q;
-  logic                                                   cring_enable_q;
-
-  logic        [ALC_NUM_PROFILES-1:0]                     prof_enable_q;
-  logic        [ALC_NUM_PROFILES-1:0][      RefWidth-1:0] prof_refs_q;
+  logic        [ALC_NUM_PROFILES-1:0]               prof_enable;
+  logic        [ALC_NUM_PROFILES-1:0][RefWidth-1:0] prof_refs;
+  logic        [       DataWidth-1:0]               wr_value;
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
 
-  decode_t                                                wr_decode;
-  decode_t                                                rd_decode;
-  logic                                                   wr_start;
-  logic                                                   rd_start;
-  logic                                                   wr_commit;
-  logic                                                   wr_locked;
-  logic                                                   wr_refused;
+  decode_t                                          wr_decode;
+  decode_t                                          rd_decode;
+  logic                                             wr_start;
+  logic                                             rd_start;
+  logic                                             wr_commit;
+  logic                                             wr_locked;
+  logic                                             wr_refused;
 
   assign wr_decode        = decode(aw_addr_q[ALC_LITE_ADDR_W-1:2]);
   assign rd_decode        = decode(ar_addr_q[ALC_LITE_ADDR_W-1:2]);
@@ -292,7 +281,7 @@ module alc_csr
 
   // write refusals
   always_comb begin
-    wr_locked  = prof_enable_q[wr_decode.profile] || (prof_refs_q[wr_decode.profile] != '0);
+    wr_locked  = prof_enable[wr_decode.profile] || (prof_refs[wr_decode.profile] != '0);
     wr_refused = !wr_decode.mapped;
     unique case (wr_decode.area)
       AREA_GLOBAL: begin
@@ -303,12 +292,12 @@ module alc_csr
       AREA_RING: begin
         wr_refused = wr_refused || (wr_decode.ring_reg inside {RingCons, RingStatus}) ||
                      ((wr_decode.ring_reg inside {RingBaseLo, RingBaseHi, RingSize}) &&
-                      (ring_enable_q[wr_decode.ring] || ring_reads_pending_i[wr_decode.ring]));
+                      (ring_cfg_o[wr_decode.ring].enable || ring_reads_pending_i[wr_decode.ring]));
       end
       AREA_CRING: begin
         wr_refused = wr_refused || (wr_decode.ring_reg inside {RingProd, RingStatus}) ||
                      ((wr_decode.ring_reg inside {RingBaseLo, RingBaseHi, RingSize}) &&
-                      cring_enable_q);
+                      cring_cfg_o.enable);
       end
       default: begin
         wr_refused = wr_refused || (wr_decode.prof_word == ProfStatus) ||
@@ -321,68 +310,53 @@ module alc_csr
   assign wr_commit = wr_start && !wr_refused && !wr_decode.table_word;
 
   // ==========================================================================
-  // Profile RAM port
+  // Profile tables
   // ==========================================================================
 
-  logic                     ram_req;
-  logic                     ram_we;
-  logic [ProfAddrWidth-1:0] ram_addr;
-  logic [    DataWidth-1:0] ram_wdata;
-  logic [    DataWidth-1:0] ram_rdata;
-  logic                     jobq_read_q;
-  logic                     wr_ram_grant;
-  logic                     rd_ram_grant;
-  logic                     wr_ram_want;
-  logic                     rd_ram_want;
+  logic [DataWidth-1:0] ram_rdata;
+  logic                 wr_ram_want;
+  logic                 wr_ram_write;
+  logic                 wr_ram_grant;
+  logic                 rd_ram_want;
+  logic                 rd_ram_grant;
+  logic                 prof_enable_write;
 
-  // the job queue always wins, then the register write, then the read
-  assign prof_rd_ready_o = live_q;
-  assign wr_ram_want     = (wr_state_q == WR_RAM_READ) || (wr_state_q == WR_RAM_WRITE);
-  assign rd_ram_want     = (rd_state_q == RD_RAM_READ);
-  assign wr_ram_grant    = wr_ram_want && !prof_rd_valid_i;
-  assign rd_ram_grant    = rd_ram_want && !prof_rd_valid_i && !wr_ram_want;
+  assign wr_ram_want = (wr_state_q == WR_RAM_READ) || (wr_state_q == WR_RAM_WRITE);
+  assign wr_ram_write = (wr_state_q == WR_RAM_WRITE);
+  assign rd_ram_want = (rd_state_q == RD_RAM_READ);
+  assign prof_enable_write = wr_commit && (wr_decode.area == AREA_PROFILE) &&
+                             (wr_decode.prof_word == ProfCtrl);
 
-  always_comb begin
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = wr_merge_q;
-    if (prof_rd_valid_i && live_q) begin
-      ram_req  = 1'b1;
-      ram_addr = prof_rd_addr_i;
-    end else if (wr_ram_grant) begin
-      ram_req  = 1'b1;
-      ram_we   = (wr_state_q == WR_RAM_WRITE);
-      ram_addr = {wr_decode.profile, wr_decode.prof_word};
-    end else if (rd_ram_grant) begin
-      ram_req  = 1'b1;
-      ram_addr = {rd_decode.profile, rd_decode.prof_word};
-    end
-  end
-
-  alc_ram_1rw #(
-      .DEPTH(ALC_NUM_PROFILES * ProfWords),
-      .WIDTH(DataWidth)
-  ) u_prof_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+  alc_csr_prof #(
+      .REF_WIDTH(RefWidth)
+  ) u_prof (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .live_i              (live_q),
+      .prof_rd_valid_i     (prof_rd_valid_i),
+      .prof_rd_ready_o     (prof_rd_ready_o),
+      .prof_rd_addr_i      (prof_rd_addr_i),
+      .prof_rd_data_valid_o(prof_rd_data_valid_o),
+      .prof_rd_data_o      (prof_rd_data_o),
+      .prof_take_i         (prof_take_i),
+      .prof_take_idx_i     (prof_take_idx_i),
+      .prof_drop_i         (prof_drop_i),
+      .prof_drop_idx_i     (prof_drop_idx_i),
+      .wr_ram_want_i       (wr_ram_want),
+      .wr_ram_write_i      (wr_ram_write),
+      .wr_ram_grant_o      (wr_ram_grant),
+      .wr_ram_addr_i       ({wr_decode.profile, wr_decode.prof_word}),
+      .wr_ram_data_i       (wr_merge_q),
+      .rd_ram_want_i       (rd_ram_want),
+      .rd_ram_grant_o      (rd_ram_grant),
+      .rd_ram_addr_i       ({rd_decode.profile, rd_decode.prof_word}),
+      .ram_rdata_o         (ram_rdata),
+      .enable_write_i      (prof_enable_write),
+      .enable_profile_i    (wr_decode.profile),
+      .enable_value_i      (wr_value[0]),
+      .prof_enabled_o      (prof_enable),
+      .prof_refs_o         (prof_refs)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      jobq_read_q <= 1'b0;
-    end else begin
-      jobq_read_q <= prof_rd_valid_i && live_q;
-    end
-  end
-
-  assign prof_rd_data_valid_o = jobq_read_q;
-  assign prof_rd_data_o       = ram_rdata;
 
   // ==========================================================================
   // Write channel
@@ -504,12 +478,12 @@ module alc_csr
   logic                     cring_full;
   logic [   ALC_SLOT_W-1:0] cring_mask;
 
-  assign cring_mask = ALC_SLOT_W'((32'd1 << cring_size_q) - 1);
-  assign cring_full = (((cring_prod_i + 1'b1) & cring_mask) == (cring_cons_q & cring_mask));
+  assign cring_mask = ALC_SLOT_W'((32'd1 << cring_cfg_o.log2size) - 1);
+  assign cring_full = (((cring_prod_i + 1'b1) & cring_mask) == (cring_cfg_o.cons & cring_mask));
 
   always_comb begin
     for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
-      rings_active[ring] = ring_enable_q[ring] && !ring_stat_i[ring].halted;
+      rings_active[ring] = ring_cfg_o[ring].enable && !ring_stat_i[ring].halted;
     end
   end
 
@@ -539,12 +513,13 @@ module alc_csr
         end
         AREA_RING: begin
           unique case (target.ring_reg)
-            RingBaseLo: value = ring_base_q[target.ring][31:0];
-            RingBaseHi: value = 32'(ring_base_q[target.ring][ALC_ADDR_W-1:32]);
-            RingSize:   value = 32'(ring_size_q[target.ring]);
-            RingProd:   value = 32'(ring_prod_q[target.ring]);
-            RingCons:   value = 32'(ring_stat_i[target.ring].cons);
-            RingCtrl:   value = {30'd0, ring_abort_q[target.ring], ring_enable_q[target.ring]};
+            RingBaseLo: value = ring_cfg_o[target.ring].base[31:0];
+            RingBaseHi: value = 32'(ring_cfg_o[target.ring].base[ALC_ADDR_W-1:32]);
+            RingSize: value = 32'(ring_cfg_o[target.ring].log2size);
+            RingProd: value = 32'(ring_cfg_o[target.ring].prod);
+            RingCons: value = 32'(ring_stat_i[target.ring].cons);
+            RingCtrl:
+            value = {30'd0, ring_cfg_o[target.ring].abort_req, ring_cfg_o[target.ring].enable};
             RingStatus: begin
               value = {
                 28'd0,
@@ -554,31 +529,31 @@ module alc_csr
                 ring_stat_i[target.ring].active
               };
             end
-            default:    value = '0;
+            default: value = '0;
           endcase
         end
         AREA_CRING: begin
           unique case (target.ring_reg)
-            RingBaseLo: value = cring_base_q[31:0];
-            RingBaseHi: value = 32'(cring_base_q[ALC_ADDR_W-1:32]);
-            RingSize:   value = 32'(cring_size_q);
+            RingBaseLo: value = cring_cfg_o.base[31:0];
+            RingBaseHi: value = 32'(cring_cfg_o.base[ALC_ADDR_W-1:32]);
+            RingSize:   value = 32'(cring_cfg_o.log2size);
             RingProd:   value = 32'(cring_prod_i);
-            RingCons:   value = 32'(cring_cons_q);
-            RingCtrl:   value = {31'd0, cring_enable_q};
+            RingCons:   value = 32'(cring_cfg_o.cons);
+            RingCtrl:   value = {31'd0, cring_cfg_o.enable};
             RingStatus: value = {31'd0, cring_full};
             default:    value = '0;
           endcase
         end
         default: begin
           if (target.prof_word == ProfCtrl) begin
-            value = {31'd0, prof_enable_q[target.profile]};
+            value = {31'd0, prof_enable[target.profile]};
           end else begin
             value = {
               16'd0,
-              prof_refs_q[target.profile],
+              prof_refs[target.profile],
               6'd0,
-              prof_enable_q[target.profile] || (prof_refs_q[target.profile] != '0),
-              prof_enable_q[target.profile]
+              prof_enable[target.profile] || (prof_refs[target.profile] != '0),
+              prof_enable[target.profile]
             };
           end
         end
@@ -593,10 +568,11 @@ module alc_csr
   // Flop registers
   // ==========================================================================
 
-  logic [DataWidth-1:0] wr_value;
   logic [DataWidth-1:0] wr_ones;
   logic [ IrqWidth-1:0] irq_set;
   logic                 err_clear;
+  logic                 ring_write;
+  logic                 cring_write;
   logic                 cwerr_clear;
 
   assign wr_ones = strobe_merge('0, w_data_q, w_strb_q);
@@ -610,6 +586,8 @@ module alc_csr
     irq_event_i.record_done
   };
 
+  assign ring_write = wr_commit && (wr_decode.area == AREA_RING);
+  assign cring_write = wr_commit && (wr_decode.area == AREA_CRING);
   assign err_clear   = wr_commit && (wr_decode.area == AREA_GLOBAL) &&
                        (wr_decode.global_reg == GlbErrStatus) && wr_ones[0];
   assign cwerr_clear = wr_commit && (wr_decode.area == AREA_GLOBAL) &&
@@ -680,107 +658,30 @@ module alc_csr
   end
 
   // descriptor and completion rings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_base_q    <= '0;
-      ring_size_q    <= '0;
-      ring_prod_q    <= '0;
-      ring_enable_q  <= '0;
-      ring_abort_q   <= '0;
-      ring_clear_o   <= '0;
-      cring_base_q   <= '0;
-      cring_size_q   <= '0;
-      cring_cons_q   <= '0;
-      cring_enable_q <= 1'b0;
-      cring_clear_o  <= 1'b0;
-    end else begin
-      ring_clear_o  <= '0;
-      cring_clear_o <= 1'b0;
-
-      if (wr_commit && (wr_decode.area == AREA_RING)) begin
-        unique case (wr_decode.ring_reg)
-          RingBaseLo: ring_base_q[wr_decode.ring][31:0] <= {wr_value[31:6], 6'd0};
-          RingBaseHi: ring_base_q[wr_decode.ring][ALC_ADDR_W-1:32] <= wr_value[ALC_ADDR_W-33:0];
-          RingSize: begin
-            ring_size_q[wr_decode.ring]  <= wr_value[ALC_LOG2SIZE_W-1:0];
-            ring_prod_q[wr_decode.ring]  <= '0;
-            ring_clear_o[wr_decode.ring] <= 1'b1;
-          end
-          RingProd:   ring_prod_q[wr_decode.ring] <= wr_value[ALC_SLOT_W-1:0];
-          RingCtrl: begin
-            ring_enable_q[wr_decode.ring] <= wr_value[0];
-            if (wr_ones[1]) begin
-              ring_abort_q[wr_decode.ring] <= 1'b1;
-            end
-          end
-          default:    ;
-        endcase
-      end
-
-      // a finished abort disables its ring
-      for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
-        if (irq_event_i.abort_done[ring]) begin
-          ring_abort_q[ring]  <= 1'b0;
-          ring_enable_q[ring] <= 1'b0;
-        end
-      end
-
-      if (wr_commit && (wr_decode.area == AREA_CRING)) begin
-        unique case (wr_decode.ring_reg)
-          RingBaseLo: cring_base_q[31:0] <= {wr_value[31:4], 4'd0};
-          RingBaseHi: cring_base_q[ALC_ADDR_W-1:32] <= wr_value[ALC_ADDR_W-33:0];
-          RingSize: begin
-            cring_size_q  <= wr_value[ALC_LOG2SIZE_W-1:0];
-            cring_cons_q  <= '0;
-            cring_clear_o <= 1'b1;
-          end
-          RingCons:   cring_cons_q <= wr_value[ALC_SLOT_W-1:0];
-          RingCtrl:   cring_enable_q <= wr_value[0];
-          default:    ;
-        endcase
-      end
-    end
-  end
-
-  // profile enables and references
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prof_enable_q <= '0;
-      prof_refs_q   <= '0;
-    end else begin
-      if (wr_commit && (wr_decode.area == AREA_PROFILE) && (wr_decode.prof_word == ProfCtrl)) begin
-        prof_enable_q[wr_decode.profile] <= wr_value[0];
-      end
-      for (int unsigned profile = 0; profile < ALC_NUM_PROFILES; profile++) begin
-        prof_refs_q[profile] <= prof_refs_q[profile] +
-                                RefWidth'(prof_take_i && (prof_take_idx_i == ALC_PROFILE_W'(profile))) -
-                                RefWidth'(prof_drop_i && (prof_drop_idx_i == ALC_PROFILE_W'(profile)));
-      end
-    end
-  end
+  alc_csr_ring u_ring (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ring_write_i (ring_write),
+      .cring_write_i(cring_write),
+      .ring_i       (wr_decode.ring),
+      .reg_i        (wr_decode.ring_reg),
+      .value_i      (wr_value),
+      .abort_set_i  (wr_ones[1]),
+      .abort_done_i (irq_event_i.abort_done),
+      .ring_cfg_o   (ring_cfg_o),
+      .ring_clear_o (ring_clear_o),
+      .cring_cfg_o  (cring_cfg_o),
+      .cring_clear_o(cring_clear_o)
+  );
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  always_comb begin
-    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
-      ring_cfg_o[ring].base      = ring_base_q[ring];
-      ring_cfg_o[ring].log2size  = ring_size_q[ring];
-      ring_cfg_o[ring].prod      = ring_prod_q[ring];
-      ring_cfg_o[ring].enable    = ring_enable_q[ring];
-      ring_cfg_o[ring].abort_req = ring_abort_q[ring];
-    end
-  end
-
-  assign cring_cfg_o.base     = cring_base_q;
-  assign cring_cfg_o.log2size = cring_size_q;
-  assign cring_cfg_o.cons     = cring_cons_q;
-  assign cring_cfg_o.enable   = cring_enable_q;
-  assign dispatch_hold_o      = dispatch_hold_q;
-  assign prof_enabled_o       = prof_enable_q;
-  assign wdog_limit_o         = wdog_limit_q;
-  assign irq_o                = |(irq_status_q & irq_enable_q);
+  assign dispatch_hold_o = dispatch_hold_q;
+  assign prof_enabled_o  = prof_enable;
+  assign wdog_limit_o    = wdog_limit_q;
+  assign irq_o           = |(irq_status_q & irq_enable_q);
 
   // ==========================================================================
   // Assertions
@@ -793,16 +694,6 @@ module alc_csr
   `ALC_ASSERT_HANDSHAKE(a_csr_b_hold, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `ALC_ASSERT_HANDSHAKE(a_csr_r_hold, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rdata_o,
                                                                          s_axil_rresp_o})
-  `ALC_ASSERT_HANDSHAKE(a_csr_prof_req_hold, prof_rd_valid_i, prof_rd_ready_o, prof_rd_addr_i)
-  `ALC_ASSERT_IMPLY(
-      a_csr_ram_write_unlocked, ram_req && ram_we,
-      !prof_enable_q[ram_addr[ProfAddrWidth-1:7]] && (prof_refs_q[ram_addr[ProfAddrWidth-1:7]] == '0))
-  `ALC_ASSERT_IMPLY(a_csr_take_enabled, prof_take_i, prof_enable_q[prof_take_idx_i])
-  `ALC_ASSERT_IMPLY(a_csr_ref_overflow, prof_take_i && !prof_drop_i,
-                    prof_refs_q[prof_take_idx_i] != '1)
-  `ALC_ASSERT_IMPLY(a_csr_ref_underflow,
-                    prof_drop_i && !(prof_take_i && (prof_take_idx_i == prof_drop_idx_i)),
-                    prof_refs_q[prof_drop_idx_i] != '0)
   `ALC_ASSERT_KNOWN(a_csr_irq_known, irq_o)
 
   // protection and byte address bits are ignored

@@ -81,6 +81,7 @@ module alc_jobq
   logic      [ALC_NUM_RINGS-1:0]                 ring_running;
   logic      [ALC_NUM_RINGS-1:0]                 ring_halted;
   logic                                          ring_halt;
+  logic      [ALC_NUM_RINGS-1:0]                 ring_queued;
   logic                                          desc_valid;
   logic                                          desc_ready;
   alc_desc_t                                     desc;
@@ -104,6 +105,7 @@ module alc_jobq
       .ring_halted_o       (ring_halted),
       .ring_reads_pending_o(ring_reads_pending_o),
       .ring_halt_o         (ring_halt),
+      .ring_queued_o       (ring_queued),
       .rd_req_valid_o      (rd_req_valid_o),
       .rd_req_ready_i      (rd_req_ready_i),
       .rd_req_o            (rd_req_o),
@@ -176,6 +178,9 @@ module alc_jobq
   logic                         held_valid_q;
   alc_job_ctx_t                 held_q;
   logic                         held_aborted;
+  logic                         held_ready;
+  logic                         job_aborted;
+  logic                         direct;
   logic         [NUM_CORES-1:0] target;
   logic                         dispatch;
   logic                         local_valid;
@@ -214,20 +219,24 @@ module alc_jobq
     end
   end
 
+  // a validated job of a lower ring overtakes the one waiting for a core
   assign held_aborted = held_valid_q && ring_abort[held_q.ring];
-  assign dispatch     = held_valid_q && !held_aborted && !dispatch_hold_i && (|target);
+  assign held_ready   = held_valid_q && !held_aborted;
+  assign job_aborted  = ring_abort[job.ring];
+  assign direct       = job_valid && held_valid_q && !job_aborted && (job.ring < held_q.ring);
+  assign dispatch     = (direct || held_ready) && !dispatch_hold_i && (|target);
   assign disp_valid_o = dispatch ? target : '0;
-  assign disp_ctx_o   = held_q;
-  assign job_ready    = !held_valid_q;
+  assign disp_ctx_o   = direct ? job : held_q;
+  assign job_ready    = !held_valid_q || (direct && dispatch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= 1'b0;
       held_q       <= '0;
-    end else if (job_valid && job_ready) begin
+    end else if (job_valid && !held_valid_q) begin
       held_valid_q <= 1'b1;
       held_q       <= job;
-    end else if (dispatch || (local_held && local_ready)) begin
+    end else if ((dispatch && !direct) || (local_held && local_ready)) begin
       held_valid_q <= 1'b0;
     end
   end
@@ -313,7 +322,7 @@ module alc_jobq
     for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
       abort_finished[ring] = ring_abort[ring] && !ring_reads_pending_o[ring] &&
                              (ring_jobs_q[ring] == '0) &&
-                             !(desc_valid && (desc_ring == ALC_RING_W'(ring)));
+                             !ring_queued[ring];
     end
   end
 
@@ -347,6 +356,8 @@ module alc_jobq
   `ALC_ASSERT_HANDSHAKE(a_jobq_local_hold, local_valid, local_ready, local_record)
   `ALC_ASSERT_IMPLY(a_jobq_local_source, local_valid, local_held ? held_aborted : rej_valid)
   `ALC_ASSERT_IMPLY(a_jobq_disp_ready, |disp_valid_o, |(disp_valid_o & disp_ready_i))
+  `ALC_ASSERT_IMPLY(a_jobq_disp_lowest, dispatch && !direct,
+                    !(job_valid && !job_aborted && (job.ring < held_q.ring)))
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_checks
     `ALC_ASSERT_HANDSHAKE(a_jobq_rec_hold, rec_valid_i[core], rec_ready_o[core], rec_i[core])

@@ -1,5 +1,5 @@
 // ============================================================================
-// alc_jobq_fetch.sv : descriptor ring prefetch and assembly
+// alc_jobq_fetch.sv : descriptor prefetch and queues per ring
 // ============================================================================
 
 `include "alc_assert.svh"
@@ -29,22 +29,28 @@ module alc_jobq_fetch
     output logic         rd_ready_o,
     input  alc_rd_beat_t rd_beat_i,
 
-    // descriptors passed by the consumer index
-    output logic                       desc_valid_o,
-    input  logic                       desc_ready_i,
-    output alc_desc_t                  desc_o,
-    output logic      [ALC_RING_W-1:0] desc_ring_o,
-    output logic      [ALC_SLOT_W-1:0] desc_slot_o,
-    output logic                       desc_err_o
+    // descriptors passed by the consumer index, lowest ring first
+    output logic      [ALC_NUM_RINGS-1:0] ring_queued_o,
+    output logic                          desc_valid_o,
+    input  logic                          desc_ready_i,
+    output alc_desc_t                     desc_o,
+    output logic      [   ALC_RING_W-1:0] desc_ring_o,
+    output logic      [   ALC_SLOT_W-1:0] desc_slot_o,
+    output logic                          desc_err_o
 );
 
   localparam int unsigned CountWidth = $clog2(MAX_READS + 1);
   localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS);
   localparam int unsigned DescShift = $clog2(ALC_DESC_BYTES);
 
+  localparam int unsigned NumBuffers = MAX_READS + ALC_NUM_RINGS - 1;
+  localparam int unsigned BufferWidth = $clog2(NumBuffers);
+  localparam int unsigned BufferCountWidth = $clog2(NumBuffers + 1);
+
   typedef struct packed {
-    logic [ALC_RING_W-1:0] ring;
-    logic [ALC_SLOT_W-1:0] slot;
+    logic [ALC_RING_W-1:0]  ring;
+    logic [ALC_SLOT_W-1:0]  slot;
+    logic [BufferWidth-1:0] index;
   } order_t;
 
   function automatic logic [ALC_SLOT_W-1:0] next_index(input logic [ALC_SLOT_W-1:0] index,
@@ -77,29 +83,63 @@ module alc_jobq_fetch
   end
 
   // ==========================================================================
+  // Descriptor buffers
+  // ==========================================================================
+
+  logic [      NumBuffers-1:0] used_q;
+  logic [      NumBuffers-1:0] alloc_onehot;
+  logic [     BufferWidth-1:0] alloc_index;
+  logic [BufferCountWidth-1:0] free_count;
+  logic [   ALC_NUM_RINGS-1:0] allowed;
+
+  // Ring r needs more than r free buffers, so a busy high ring never takes the
+  // last buffers and a newly active low ring can always fetch.
+  always_comb begin
+    free_count   = '0;
+    alloc_index  = '0;
+    alloc_onehot = '0;
+    for (int entry = NumBuffers - 1; entry >= 0; entry--) begin
+      if (!used_q[entry]) begin
+        alloc_index = BufferWidth'(entry);
+      end
+    end
+    for (int unsigned entry = 0; entry < NumBuffers; entry++) begin
+      free_count = free_count + BufferCountWidth'(!used_q[entry]);
+    end
+    alloc_onehot[alloc_index] = 1'b1;
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      allowed[ring] = (free_count > BufferCountWidth'(ring));
+    end
+  end
+
+  // ==========================================================================
   // Request issue
   // ==========================================================================
 
-  logic                          req_valid_q;
-  alc_mem_req_t                  req_q;
-  logic                          issue;
-  logic         [ALC_RING_W-1:0] issue_ring;
-  logic                          order_in_ready;
-  logic                          order_out_valid;
-  order_t                        order_head;
-  logic                          burst_done;
+  logic                             req_valid_q;
+  alc_mem_req_t                     req_q;
+  logic         [ALC_NUM_RINGS-1:0] candidate;
+  logic                             issue;
+  logic         [   ALC_RING_W-1:0] issue_ring;
+  logic                             order_in_ready;
+  logic                             order_out_valid;
+  order_t                           order_in;
+  order_t                           order_head;
+  logic                             burst_done;
 
   // lowest ring with work wins
+  assign candidate = has_work & allowed;
+
   always_comb begin
     issue_ring = '0;
     for (int ring = ALC_NUM_RINGS - 1; ring >= 0; ring--) begin
-      if (has_work[ring]) begin
+      if (candidate[ring]) begin
         issue_ring = ALC_RING_W'(ring);
       end
     end
   end
 
-  assign issue = (|has_work) && order_in_ready && (!req_valid_q || rd_req_ready_i);
+  assign issue = (|candidate) && order_in_ready && (!req_valid_q || rd_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,7 +157,13 @@ module alc_jobq_fetch
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o       = req_q;
 
-  // ring and slot of every read in flight, in request order
+  always_comb begin
+    order_in.ring  = issue_ring;
+    order_in.slot  = fetch_q[issue_ring];
+    order_in.index = alloc_index;
+  end
+
+  // ring, slot and buffer of every read in flight, in request order
   alc_fifo #(
       .WIDTH($bits(order_t)),
       .DEPTH(MAX_READS)
@@ -126,7 +172,7 @@ module alc_jobq_fetch
       .rst_ni     (rst_ni),
       .in_valid_i (issue),
       .in_ready_o (order_in_ready),
-      .in_data_i  ({issue_ring, fetch_q[issue_ring]}),
+      .in_data_i  (order_in),
       .out_valid_o(order_out_valid),
       .out_ready_i(burst_done),
       .out_data_o (order_head),
@@ -140,70 +186,156 @@ module alc_jobq_fetch
   // Beat assembly
   // ==========================================================================
 
-  logic [ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] beats_q;
-  logic [     BeatWidth-1:0]                 beat_q;
-  logic                                      err_q;
-  logic                                      out_valid_q;
-  logic [    ALC_RING_W-1:0]                 out_ring_q;
-  logic [    ALC_SLOT_W-1:0]                 out_slot_q;
-  logic                                      out_err_q;
-  logic                                      beat_take;
-  logic                                      keep;
+  logic [NumBuffers-1:0][ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] beats_q;
+  logic [NumBuffers-1:0][    ALC_SLOT_W-1:0]                 entry_slot_q;
+  logic [NumBuffers-1:0]                                     entry_err_q;
+  logic [ BeatWidth-1:0]                                     beat_q;
+  logic                                                      err_q;
+  logic                                                      beat_take;
+  logic                                                      keep;
+  logic                                                      live_q;
 
-  logic                                      live_q;
-
-  // the assembly buffer takes no beat while a finished descriptor waits
-  assign rd_ready_o = live_q && !out_valid_q;
+  // every read owns a buffer from issue on, so beats are never refused
+  assign rd_ready_o = live_q;
   assign beat_take  = rd_valid_i && rd_ready_o;
   assign burst_done = beat_take && (beat_q == BeatWidth'(ALC_DESC_BEATS - 1));
   assign keep       = running[order_head.ring] && !stale_q[order_head.ring];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q      <= 1'b0;
-      beats_q     <= '0;
-      beat_q      <= '0;
-      err_q       <= 1'b0;
-      out_valid_q <= 1'b0;
-      out_ring_q  <= '0;
-      out_slot_q  <= '0;
-      out_err_q   <= 1'b0;
+      live_q       <= 1'b0;
+      beat_q       <= '0;
+      err_q        <= 1'b0;
+      entry_slot_q <= '0;
+      entry_err_q  <= '0;
     end else begin
       live_q <= 1'b1;
-
-      if (desc_valid_o && desc_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-
       if (beat_take) begin
-        beats_q[beat_q] <= rd_beat_i.data;
-        beat_q          <= beat_q + 1'b1;
-        err_q           <= err_q || rd_beat_i.err;
+        beat_q <= beat_q + 1'b1;
+        err_q  <= err_q || rd_beat_i.err;
         if (burst_done) begin
-          err_q       <= 1'b0;
-          out_valid_q <= keep;
-          out_ring_q  <= order_head.ring;
-          out_slot_q  <= order_head.slot;
-          out_err_q   <= err_q || rd_beat_i.err;
+          err_q                          <= 1'b0;
+          entry_slot_q[order_head.index] <= order_head.slot;
+          entry_err_q[order_head.index]  <= err_q || rd_beat_i.err;
         end
       end
     end
   end
 
-  assign desc_valid_o = out_valid_q;
-  assign desc_o       = alc_desc_t'(beats_q);
-  assign desc_ring_o  = out_ring_q;
-  assign desc_slot_o  = out_slot_q;
-  assign desc_err_o   = out_err_q;
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      beats_q[order_head.index][beat_q] <= rd_beat_i.data;
+    end
+  end
+
+  // ==========================================================================
+  // Queues per ring
+  // ==========================================================================
+
+  logic                                      burst_kept;
+  logic                                      take;
+  logic [ALC_NUM_RINGS-1:0]                  queue_push;
+  logic [ALC_NUM_RINGS-1:0]                  queue_room;
+  logic [ALC_NUM_RINGS-1:0]                  queued;
+  logic [ALC_NUM_RINGS-1:0][BufferWidth-1:0] head_index;
+  logic                                      sel_valid_q;
+  logic [   ALC_RING_W-1:0]                  sel_ring_q;
+  logic [  BufferWidth-1:0]                  sel_index_q;
+
+  assign burst_kept = burst_done && keep;
+  assign take       = desc_valid_o && desc_ready_i;
+
+  for (genvar ring = 0; ring < ALC_NUM_RINGS; ring++) begin : g_queue
+    assign queue_push[ring] = burst_kept && (order_head.ring == ALC_RING_W'(ring));
+
+    alc_fifo #(
+        .WIDTH(BufferWidth),
+        .DEPTH(NumBuffers)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (queue_push[ring]),
+        .in_ready_o (queue_room[ring]),
+        .in_data_i  (order_head.index),
+        .out_valid_o(queued[ring]),
+        .out_ready_i(take && (sel_ring_q == ALC_RING_W'(ring))),
+        .out_data_o (head_index[ring]),
+        // verilator lint_off PINCONNECTEMPTY
+        // the buffer count already bounds every queue
+        .count_o    ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < NumBuffers; entry++) begin
+        if ((issue && alloc_onehot[entry]) ||
+            (used_q[entry] &&
+             !(burst_done && !keep && (order_head.index == BufferWidth'(entry))) &&
+             !(take && (sel_index_q == BufferWidth'(entry))))) begin
+          used_q[entry] <= 1'b1;
+        end else begin
+          used_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Priority pick
+  // ==========================================================================
+
+  logic [ALC_NUM_RINGS-1:0] aborting;
+  logic [ALC_NUM_RINGS-1:0] urgent;
+  logic [ALC_NUM_RINGS-1:0] pick_set;
+  logic [ALC_RING_W-1:0]    pick_ring;
+
+  // An aborting ring goes first because its descriptors only turn into
+  // records, and the abort must not wait behind the traffic of lower rings.
+  always_comb begin
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      aborting[ring] = ring_cfg_i[ring].abort_req;
+    end
+    urgent    = queued & aborting;
+    pick_set  = (|urgent) ? urgent : queued;
+    pick_ring = '0;
+    for (int ring = ALC_NUM_RINGS - 1; ring >= 0; ring--) begin
+      if (pick_set[ring]) begin
+        pick_ring = ALC_RING_W'(ring);
+      end
+    end
+  end
+
+  // The pick is registered for timing and is one cycle old. A buffer taken in
+  // the previous cycle is no longer used, which masks the stale offer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+      sel_ring_q  <= '0;
+      sel_index_q <= '0;
+    end else begin
+      sel_valid_q <= |queued;
+      sel_ring_q  <= pick_ring;
+      sel_index_q <= head_index[pick_ring];
+    end
+  end
+
+  assign desc_valid_o  = sel_valid_q && used_q[sel_index_q];
+  assign desc_o        = alc_desc_t'(beats_q[sel_index_q]);
+  assign desc_ring_o   = sel_ring_q;
+  assign desc_slot_o   = entry_slot_q[sel_index_q];
+  assign desc_err_o    = entry_err_q[sel_index_q];
+  assign ring_queued_o = queued;
 
   // ==========================================================================
   // Ring indices
   // ==========================================================================
 
-  logic burst_kept;
   logic burst_error;
 
-  assign burst_kept  = burst_done && keep;
   assign burst_error = burst_kept && (err_q || rd_beat_i.err);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,8 +401,12 @@ module alc_jobq_fetch
   // ==========================================================================
 
   `ALC_ASSERT_HANDSHAKE(a_fetch_req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `ALC_ASSERT_HANDSHAKE(a_fetch_desc_hold, desc_valid_o, desc_ready_i, {desc_o, desc_ring_o,
-                                                                        desc_slot_o, desc_err_o})
+  `ALC_ASSERT_IMPLY(a_fetch_alloc_free, issue, !used_q[alloc_index])
+  `ALC_ASSERT_IMPLY(a_fetch_alloc_allowed, issue, free_count > BufferCountWidth'(issue_ring))
+  `ALC_ASSERT_IMPLY(a_fetch_burst_owned, beat_take, used_q[order_head.index])
+  `ALC_ASSERT_IMPLY(a_fetch_queue_room, |queue_push, |(queue_push & queue_room))
+  `ALC_ASSERT_IMPLY(a_fetch_offer_queued, desc_valid_o,
+                    queued[desc_ring_o] && (head_index[desc_ring_o] == sel_index_q))
   `ALC_ASSERT_HANDSHAKE(a_fetch_beat_hold, rd_valid_i, rd_ready_o, rd_beat_i)
   `ALC_ASSERT_IMPLY(a_fetch_beat_expected, rd_valid_i, order_out_valid)
   `ALC_ASSERT_IMPLY(a_fetch_last_aligned, beat_take,

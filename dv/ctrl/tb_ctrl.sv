@@ -564,6 +564,70 @@ module tb_ctrl;
   endfunction
 
   // ==========================================================================
+  // Fetch monitor
+  // ==========================================================================
+
+  // cycle of the last beat of every descriptor read, by tag
+  longint unsigned                        fetch_cycle [int unsigned];
+  logic            [ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] fetch_beats;
+  int unsigned                            fetch_beat;
+  int unsigned                            prio_checked;
+  int unsigned                            prio_worst;
+
+  // jobs that overtook the one waiting for a core
+  int unsigned                            direct_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_jobq.direct && u_jobq.dispatch) direct_count++;
+  end
+
+  // dispatch history for the priority rule
+  longint unsigned                        disp_cycle_log [$];
+  int unsigned                            disp_tag_log [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_beat = 0;
+    end else if (rd_valid && rd_ready) begin
+      fetch_beats[fetch_beat] = rd_beat.data;
+      fetch_beat++;
+      if (rd_beat.last) begin
+        alc_desc_t desc;
+        desc = alc_desc_t'(fetch_beats);
+        if (!rd_beat.err) fetch_cycle[desc.tag] = cycle;
+        fetch_beat = 0;
+      end
+    end
+  end
+
+  // Once the last beat of a descriptor has been accepted, at most two jobs of
+  // higher-numbered rings are dispatched before it, and both were fetched
+  // earlier.
+  function automatic void check_priority(int unsigned tag, int unsigned ring);
+    int unsigned overtaken;
+    if (!fetch_cycle.exists(tag)) begin
+      check(0, $sformatf("dispatch of tag 0x%0x that was never fetched", tag));
+      return;
+    end
+    overtaken = 0;
+    for (int index = disp_cycle_log.size() - 1; index >= 0; index--) begin
+      int unsigned other;
+      if (disp_cycle_log[index] <= fetch_cycle[tag]) break;
+      other = disp_tag_log[index];
+      if (disp_seen.exists(other) && disp_seen[other].ring > ring) begin
+        overtaken++;
+        check(fetch_cycle.exists(other) && fetch_cycle[other] < fetch_cycle[tag],
+              $sformatf("ring %0d tag 0x%0x fetched after ring %0d tag 0x%0x went first",
+                        disp_seen[other].ring, other, ring, tag));
+      end
+    end
+    check(overtaken <= 2, $sformatf("%0d higher-ring jobs overtook ring %0d tag 0x%0x",
+                                    overtaken, ring, tag));
+    if (overtaken > prio_worst) prio_worst = overtaken;
+    prio_checked++;
+  endfunction
+
+  // ==========================================================================
   // Dispatch monitor
   // ==========================================================================
 
@@ -586,6 +650,9 @@ module tb_ctrl;
         disp_count[tag] = disp_count.exists(tag) ? disp_count[tag] + 1 : 1;
         disp_seen[tag]  = disp_ctx;
         disp_ring_log.push_back(disp_ctx.ring);
+        check_priority(tag, disp_ctx.ring);
+        disp_cycle_log.push_back(cycle);
+        disp_tag_log.push_back(tag);
         if (!exp_profile.exists(tag)) begin
           check(0, $sformatf("dispatch of unknown tag 0x%0x", tag));
         end else begin

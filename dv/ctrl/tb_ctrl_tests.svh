@@ -698,8 +698,47 @@
       end
     end
     check(last_low - first_low == 11, "ring 3 jobs between ring 0 jobs");
-    check(high_before <= 7, $sformatf("%0d ring 3 jobs ahead of ring 0", high_before));
-    $display("note: %0d ring 3 jobs were queued ahead of ring 0", high_before);
+    check(high_before <= 2, $sformatf("%0d ring 3 jobs ahead of ring 0", high_before));
+    check(prio_checked == 24, $sformatf("priority rule checked on %0d of 24 jobs",
+                                        prio_checked));
+
+    // ring 0 arrives while ring 3 keeps every core busy
+    core_delay = 400;
+    for (int index = 0; index < 20; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(3, desc);
+    end
+    wait_cycles(600);
+    for (int index = 0; index < 6; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(0, desc);
+      wait_cycles(37 + 50 * index);
+    end
+    collect(50);
+    check_all_done();
+    check(prio_checked == 50, $sformatf("priority rule checked on %0d of 50 jobs",
+                                        prio_checked));
+    check(direct_count > 0, "no ring 0 job overtook a waiting ring 3 job");
+
+    // all four rings compete, higher rings submitted first
+    setup_ring(1, 5);
+    setup_ring(2, 5);
+    core_delay = 150;
+    for (int index = 0; index < 32; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(3 - (index % 4), desc);
+      if (index % 4 == 3) wait_cycles(90);
+    end
+    collect(82);
+    check_all_done();
+    check(prio_checked == 82, $sformatf("priority rule checked on %0d of 82 jobs",
+                                        prio_checked));
+    $display("note: %0d ring 3 jobs went ahead of ring 0, at most %0d overtook one job",
+             high_before, prio_worst);
+    $display("note: %0d jobs overtook the job waiting for a core", direct_count);
   endtask
 
   // ==========================================================================
@@ -734,6 +773,9 @@
     disp_count.delete();
     disp_seen.delete();
     record_log.delete();
+    fetch_cycle.delete();
+    disp_cycle_log.delete();
+    disp_tag_log.delete();
     records_total = 0;
     rst_n = 1'b1;
 
