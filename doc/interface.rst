@@ -428,8 +428,13 @@ record. Disabling a ring stops further fetches and clears HALTED. Descriptor
 data that returns after the ring was disabled, halted or set aborting is
 dropped and does not advance CONS.
 
-Ring 0 has the highest priority. Fetch and dispatch prefer a lower ring
-whenever it has work.
+Ring 0 has the highest priority. Fetch serves the lowest-numbered ring with
+work. Validation takes the fetched descriptor of the lowest-numbered ring,
+oldest first within a ring, and dispatch sends a waiting validated job of a
+lower-numbered ring first. Once the last beat of a descriptor has been read,
+at most two jobs of higher-numbered rings are dispatched before it, both
+fetched before it. Records of one ring may therefore complete out of ring
+order.
 
 5.4 Completion ring
 -------------------
@@ -470,7 +475,7 @@ The completion ring has the registers below, at offset 0x0180.
    * - 0x18
      - STATUS
      - RO
-     - 0 FULL
+     - 0 FULL (reads 1 while SIZE is 0)
 
 Record ``i`` is at ``BASE + 16 i``. The ring is full when PROD + 1 equals
 CONS modulo ``2^SIZE``. Records are written only while the ring is enabled
@@ -810,8 +815,10 @@ outstanding memory transfers finish with the data discarded, and complete
 with ABORTED. The other half of each core is not disturbed. When the last
 record of the ring has been handed over and no descriptor read of it is
 outstanding, the ring is disabled, CTRL.ABORT reads 0 and
-IRQ_STATUS.ABORT_DONE of the ring is set. Descriptors between CONS and PROD
-that were never fetched get no record.
+IRQ_STATUS.ABORT_DONE of the ring is set. A descriptor already rejected by
+validation keeps its rejection status. Descriptors between CONS and PROD that
+were never fetched get no record, and software winds PROD back to CONS before
+it enables the ring again.
 
 The watchdog counts the cycles of a job from dispatch to the hand-over of its
 record. It does not count while the job waits in READY for its core's
