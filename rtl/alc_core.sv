@@ -33,6 +33,11 @@ module alc_core
   // abort, one level per half
   input logic [1:0] abort_i,
 
+  // half owners
+  output alc_half_state_e [1:0] half_state_o,
+  output logic                  load_ptr_o,
+  output logic                  drain_ptr_o,
+
   // decision writes
   output logic                         hi_start_o,
   output logic                         hi_dec2_o,
@@ -570,6 +575,10 @@ module alc_core
   assign drain_int_dec_o = int_rdata[drain_ptr];
   assign drain_sys_o     = sys_rdata[drain_ptr];
   assign drain_par2_o    = par2_rdata[drain_ptr];
+
+  assign half_state_o    = half_state;
+  assign load_ptr_o      = load_ptr;
+  assign drain_ptr_o     = drain_ptr;
 
   // ==========================================================================
   // Assertions

@@ -22,6 +22,7 @@ module alc_derm
   output alc_par2_word_t load_par2_o,
   output logic           load_done_o,
   output alc_status_e    load_status_o,
+  input  logic           abort_i,
   // read client of alc_dma
   output logic           rd_req_valid_o,
   input  logic           rd_req_ready_i,
@@ -107,6 +108,8 @@ module alc_derm
   logic        [     ChunkBeatsW-1:0]                 chunk_beats_q;
 
   logic                                               err_q;
+  logic                                               abort_q;
+  logic                                               halt;
   logic                                               finish;
   logic                                               done_q;
   alc_status_e                                        status_q;
@@ -305,7 +308,7 @@ module alc_derm
     end else begin
       unique case (rq_state_q)
         RQ_CALC: begin
-          if (err_q) begin
+          if (halt) begin
             rq_state_q <= RQ_DONE;
           end else if (outstanding_q < OutstandW'(MaxOutstand)) begin
             rq_len_q       <= ALC_LEN_W'(burst_beats - 1'b1);
@@ -395,16 +398,16 @@ module alc_derm
   assign pass_final = (3'(pass_replica_q) + 3'd1 == replicas_q);
   assign last_row = (pass_values_q <= PassValuesW'(Lanes));
 
-  assign extract = (state_q == ST_RUN) && !err_q && pass_valid_q && !pass_gap_q &&
+  assign extract = (state_q == ST_RUN) && !halt && pass_valid_q && !pass_gap_q &&
                    ((buf_count_q >= row_bits) || (pass_beats_q == '0)) &&
                    (!last_row || (pass_beats_q == '0)) &&
                    (!pass_final || (credit_q != '0));
   assign pass_end = extract && last_row;
 
   assign rd_ready_o = (state_q == ST_RUN) &&
-                      (err_q || (pass_valid_q && (pass_beats_q != '0) &&
+                      (halt || (pass_valid_q && (pass_beats_q != '0) &&
                                  (buf_count_q <= BufCountW'(RowBitsMax))));
-  assign beat_take = rd_valid_i && rd_ready_o && !err_q && !rd_beat_i.err;
+  assign beat_take = rd_valid_i && rd_ready_o && !halt && !rd_beat_i.err;
 
   // value v of a row sits at bits v * width
   always_comb begin
@@ -633,11 +636,10 @@ module alc_derm
 
   assign transmit = pattern_at(mask_q.pattern, phase_q);
   assign need = popcount6(transmit);
-  assign emit     = (state_q == ST_RUN) && !err_q && !couples_done_q &&
+  assign emit     = (state_q == ST_RUN) && !halt && !couples_done_q &&
                     (window_count_q >= WindowCountW'(need));
   assign kept = window_count_q - (emit ? WindowCountW'(need) : '0);
-  assign fifo_pop = fifo_valid && (err_q || ((state_q == ST_RUN) &&
-                                            (kept <= WindowCountW'(Lanes))));
+  assign fifo_pop = fifo_valid && (halt || ((state_q == ST_RUN) && (kept <= WindowCountW'(Lanes))));
 
   always_comb begin
     logic [2:0] index;
@@ -653,7 +655,7 @@ module alc_derm
     if (emit) begin
       window_shifted = window_q >> (need * ALC_CHAN_W);
     end
-    if (fifo_pop && !err_q) begin
+    if (fifo_pop && !halt) begin
       window_shifted = window_shifted | (window_t'(fifo_row) << (32'(kept) * ALC_CHAN_W));
     end
   end
@@ -673,7 +675,7 @@ module alc_derm
       couples_done_q <= 1'b0;
     end else begin
       window_q       <= window_shifted;
-      window_count_q <= kept + ((fifo_pop && !err_q) ? WindowCountW'(Lanes) : '0);
+      window_count_q <= kept + ((fifo_pop && !halt) ? WindowCountW'(Lanes) : '0);
       if (emit) begin
         couple_q <= couple_q + 1'b1;
         phase_q  <= (phase_q == PhaseW'(mask_q.period - 1'b1)) ? '0 : phase_q + 1'b1;
@@ -713,26 +715,40 @@ module alc_derm
   // Completion
   // ==========================================================================
 
-  // After a read error every outstanding burst still drains before done.
+  // After a read error or an abort every outstanding burst still drains
+  // before done, with its data dropped.
+  assign halt = err_q || abort_q;
   assign finish = (state_q == ST_RUN) && (rq_state_q == RQ_DONE) && (outstanding_q == '0) &&
-                  !we_q && (err_q ? (credit_q == CreditW'(RowFifoDepth)) && !fifo_valid &&
+                  !we_q && (halt ? (credit_q == CreditW'(RowFifoDepth)) && !fifo_valid &&
                                     !x_valid_q && !s1_valid_q && !s2_valid_q :
                                     couples_done_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q    <= 1'b0;
+      abort_q  <= 1'b0;
       done_q   <= 1'b0;
       status_q <= ALC_ST_OK;
     end else begin
       done_q <= finish;
+      if (state_q == ST_IDLE) begin
+        abort_q <= load_valid_i && abort_i;
+      end else if (abort_i && (state_q != ST_DONE) && !finish) begin
+        abort_q <= 1'b1;
+      end
       if (run_start) begin
         err_q <= 1'b0;
       end else if (rd_valid_i && rd_ready_o && rd_beat_i.err) begin
         err_q <= 1'b1;
       end
       if (finish) begin
-        status_q <= err_q ? ALC_ST_LLR_READ_ERR : ALC_ST_OK;
+        if (abort_q) begin
+          status_q <= ALC_ST_ABORTED;
+        end else if (err_q) begin
+          status_q <= ALC_ST_LLR_READ_ERR;
+        end else begin
+          status_q <= ALC_ST_OK;
+        end
       end
     end
   end
@@ -756,5 +772,8 @@ module alc_derm
   `ALC_ASSERT(a_derm_window, window_count_q <= WindowCountW'(WindowSize))
   `ALC_ASSERT_IMPLY(a_derm_addr_range, load_we_o, ALC_COUNT_W'(load_addr_o) < n_q)
   `ALC_ASSERT_IMPLY(a_derm_beat_pass, beat_take, pass_beats_q != '0)
+  `ALC_ASSERT_NEXT(a_derm_abort_no_req, abort_q && !rd_req_valid_o, !rd_req_valid_o)
+  `ALC_ASSERT_IMPLY(a_derm_abort_no_write, abort_q, !emit)
+  `ALC_ASSERT_IMPLY(a_derm_abort_status, load_done_o && abort_q, load_status_o == ALC_ST_ABORTED)
 
 endmodule

@@ -52,7 +52,9 @@ module alc_enc
   output logic                                 sum_valid_o,
   input  logic                                 sum_ready_i,
   output logic                                 sum_end_err_o,
-  output logic           [   ALC_ERRCNT_W-1:0] sum_chan_errors_o
+  output logic           [   ALC_ERRCNT_W-1:0] sum_chan_errors_o,
+  // abort of the draining job
+  input  logic                                 abort_i
 );
 
   localparam int unsigned NumPowers = ALC_MAX_PERIOD;
@@ -170,7 +172,7 @@ module alc_enc
   assign passing = (state_q == EN_PASS1) || (state_q == EN_PASS2);
   assign room       = (state_q == EN_PASS1) ||
                       (32'(fifo_count) + 32'(m1_valid_q) + 32'(m2_valid_q) < FifoDepth);
-  assign issue = passing && !issue_done_q && perm_valid && !perm_start_q && room;
+  assign issue = passing && !abort_i && !issue_done_q && perm_valid && !perm_start_q && room;
   assign issue_last = (ALC_COUNT_W'(perm_pos) == ctx_q.n_couples - 1'b1);
 
   assign drain_rd_o = issue;
@@ -460,6 +462,13 @@ module alc_enc
           state_q <= EN_IDLE;
         end
       endcase
+
+      // An aborted pass stops issuing and ends once its reads are back.
+      if (abort_i && (state_q inside {EN_PASS1, EN_PASS1_WAIT, EN_PASS2, EN_PASS2_WAIT}) &&
+          !m1_valid_q && !m2_valid_q) begin
+        end_err_q <= 1'b0;
+        state_q   <= EN_SUM;
+      end
     end
   end
 
@@ -468,7 +477,9 @@ module alc_enc
   assign job_status_o      = status_q;
   assign job_half_iters_o  = half_iters_q;
   assign job_write_o       = write_q;
-  assign sum_valid_o       = (state_q == EN_SUM);
+  // The summary waits for the couple FIFO to empty, which matters only
+  // after an abort, when alc_out may reach its summary early.
+  assign sum_valid_o       = (state_q == EN_SUM) && !cpl_valid_o;
   assign sum_end_err_o     = end_err_q;
   assign sum_chan_errors_o = errors_q;
 
@@ -483,6 +494,7 @@ module alc_enc
   `ALC_ASSERT_IMPLY(
     a_enc_lookup, take && decoded && drain_last_dec2_i && (drain_ctx_i.reenc_mode != ALC_REENC_OFF),
     lookup_hit_i)
+  `ALC_ASSERT_IMPLY(a_enc_abort_no_read, abort_i, !drain_rd_o)
   `ALC_ASSERT(a_enc_done_wait, !drain_done_i || (state_q == EN_WAIT))
 
 endmodule

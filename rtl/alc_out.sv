@@ -44,7 +44,10 @@ module alc_out
   output logic                               rec_valid_o,
   input  logic                               rec_ready_i,
   output alc_record_t                        rec_o,
-  output logic                               drain_done_o
+  output logic                               drain_done_o,
+  // abort of the draining job and the status its record takes
+  input  logic                               abort_i,
+  input  alc_status_e                        abort_status_i
 );
 
   // ==========================================================================
@@ -99,6 +102,8 @@ module alc_out
   logic                           end_err_q;
   logic        [ALC_ERRCNT_W-1:0] errors_q;
   logic                           wr_err_q;
+  logic                           abort_q;
+  alc_status_e                    abort_status_q;
 
   logic                           job_take;
   logic                           couple_take;
@@ -203,7 +208,9 @@ module alc_out
   logic crc_pass;
   logic [ALC_CRC_W-1:0] crc_value;
 
-  assign cpl_ready_o = (state_q == OU_RUN) && space[StreamDec] && space[StreamCode];
+  // After an abort the couples still in alc_enc are taken and dropped.
+  assign cpl_ready_o = ((state_q == OU_RUN) && space[StreamDec] && space[StreamCode]) ||
+                       (abort_q && (state_q inside {OU_RUN, OU_FLUSH, OU_SUM}));
   assign couple_take = cpl_valid_i && cpl_ready_o;
 
   always_comb begin
@@ -217,6 +224,9 @@ module alc_out
     if (state_q == OU_FLUSH) begin
       write_data[StreamCode] = pack_q[ALC_DATA_W-1:0];
       write_beat[StreamCode] = code_on_q && (fill_q != '0) && space[StreamCode];
+    end
+    if (abort_q) begin
+      write_beat = '0;
     end
   end
 
@@ -298,7 +308,7 @@ module alc_out
 
   always_comb begin
     pick_stream = burst_ready_q[StreamCode] && (prefer_code_q || !burst_ready_q[StreamDec]);
-    pick        = (state_q != OU_IDLE) && !req_valid_q && burst_push_ready &&
+    pick        = (state_q != OU_IDLE) && !abort_q && !req_valid_q && burst_push_ready &&
                   (burst_ready_q[StreamDec] || burst_ready_q[StreamCode]);
   end
 
@@ -463,8 +473,24 @@ module alc_out
   // Sequencing and record
   // ==========================================================================
 
-  assign drained = (finished_q == '1) && (written_q == requested_q) && !req_valid_q &&
-                   !burst_valid && !fetch_valid_q && !wr_valid_o && (responses_q == '0);
+  // An aborted job writes no more bursts but still sends the beats of every
+  // granted burst and waits for all responses.
+  assign drained = (abort_q || ((finished_q == '1) && (written_q == requested_q))) &&
+                   !req_valid_q && !burst_valid && !fetch_valid_q && !wr_valid_o &&
+                   (responses_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q        <= 1'b0;
+      abort_status_q <= ALC_ST_ABORTED;
+    end else if (job_take) begin
+      abort_q        <= abort_i;
+      abort_status_q <= abort_status_i;
+    end else if (abort_i && !abort_q && (state_q inside {OU_RUN, OU_FLUSH, OU_SUM, OU_DRAIN})) begin
+      abort_q        <= 1'b1;
+      abort_status_q <= abort_status_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,13 +524,15 @@ module alc_out
         end
 
         OU_RUN: begin
-          if (couple_take && cpl_last_i) begin
+          if (abort_q) begin
+            state_q <= OU_SUM;
+          end else if (couple_take && cpl_last_i) begin
             state_q <= OU_FLUSH;
           end
         end
 
         OU_FLUSH: begin
-          if ((fill_q == '0) || write_beat[StreamCode] || !code_on_q) begin
+          if (abort_q || (fill_q == '0) || write_beat[StreamCode] || !code_on_q) begin
             state_q <= OU_SUM;
           end
         end
@@ -518,7 +546,7 @@ module alc_out
         end
 
         OU_DRAIN: begin
-          if (drained) begin
+          if (drained && (abort_q || !abort_i)) begin
             state_q <= OU_RECORD;
           end
         end
@@ -545,8 +573,8 @@ module alc_out
     rec_o.tag    = tag_q;
     rec_o.ring   = ring_q;
     rec_o.slot   = slot_q;
-    rec_o.status = wr_err_q ? ALC_ST_WRITE_ERR : status_q;
-    if (write_q) begin
+    rec_o.status = abort_q ? abort_status_q : wr_err_q ? ALC_ST_WRITE_ERR : status_q;
+    if (write_q && !abort_q) begin
       rec_o.half_iters  = half_iters_q;
       rec_o.crc_checked = crc_on_q;
       rec_o.crc_pass    = crc_on_q && crc_pass;
@@ -575,6 +603,10 @@ module alc_out
   `ALC_ASSERT_IMPLY(a_out_rsp_expected, wr_rsp_valid_i, responses_q != '0)
   `ALC_ASSERT_IMPLY(a_out_buffer_dec, write_beat[StreamDec], space[StreamDec])
   `ALC_ASSERT_IMPLY(a_out_buffer_code, write_beat[StreamCode], space[StreamCode])
+  `ALC_ASSERT_IMPLY(a_out_abort_no_pick, abort_q, !pick)
+  `ALC_ASSERT_IMPLY(a_out_abort_no_write, abort_q, write_beat == '0)
+  `ALC_ASSERT_IMPLY(a_out_abort_status, rec_valid_o && abort_q,
+                    (rec_o.status == ALC_ST_ABORTED) || (rec_o.status == ALC_ST_TIMEOUT))
   `ALC_ASSERT_IMPLY(a_out_beat_in_buffer, fetch,
                     read_q[burst_head.stream] != written_q[burst_head.stream])
 

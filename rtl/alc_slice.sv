@@ -20,11 +20,8 @@ module alc_slice
   output logic                             rec_valid_o,
   input  logic                             rec_ready_i,
   output alc_record_t                      rec_o,
-  // The abort and watchdog inputs are reserved and not read here.
-  // verilator lint_off UNUSEDSIGNAL
   input  logic         [ALC_NUM_RINGS-1:0] abort_ring_i,
   input  logic         [   ALC_WDOG_W-1:0] wdog_limit_i,
-  // verilator lint_on UNUSEDSIGNAL
   // read client of alc_dma
   output logic                             rd_req_valid_o,
   input  logic                             rd_req_ready_i,
@@ -43,84 +40,193 @@ module alc_slice
   input  logic                             wr_rsp_err_i
 );
 
+  localparam int unsigned NumHalves = 2;
+
+  typedef logic [ALC_WDOG_W-1:0] wdog_count_t;
+
   // ==========================================================================
   // Load port
   // ==========================================================================
 
-  logic                                 load_valid;
-  logic                                 load_ready;
-  alc_job_ctx_t                         load_ctx;
-  logic                                 load_we;
-  alc_index_t                           load_addr;
-  alc_sys_word_t                        load_sys;
-  alc_par2_word_t                       load_par2;
-  logic                                 load_done;
-  alc_status_e                          load_status;
+  logic                                  load_valid;
+  logic                                  load_ready;
+  alc_job_ctx_t                          load_ctx;
+  logic                                  load_we;
+  alc_index_t                            load_addr;
+  alc_sys_word_t                         load_sys;
+  alc_par2_word_t                        load_par2;
+  logic                                  load_done;
+  alc_status_e                           load_status;
 
   // ==========================================================================
   // Decision-write port
   // ==========================================================================
 
-  logic                                 hi_start;
-  logic                                 hi_dec2;
-  logic                                 hi_end;
-  logic                                 hi_last;
-  logic                                 dw_valid;
-  logic           [                1:0] dw_bits;
-  logic                                 dw_swap;
-  logic           [      ALC_RES_W-1:0] dw_nat_res;
-  logic           [      ALC_RES_W-1:0] dw_ord_res;
-  alc_job_ctx_t                         dec_ctx;
+  logic                                  hi_start;
+  logic                                  hi_dec2;
+  logic                                  hi_end;
+  logic                                  hi_last;
+  logic                                  dw_valid;
+  logic            [                1:0] dw_bits;
+  logic                                  dw_swap;
+  logic            [      ALC_RES_W-1:0] dw_nat_res;
+  logic            [      ALC_RES_W-1:0] dw_ord_res;
+  alc_job_ctx_t                          dec_ctx;
 
   // ==========================================================================
   // Drain port
   // ==========================================================================
 
-  logic                                 drain_valid;
-  logic                                 drain_ready;
-  alc_job_ctx_t                         drain_ctx;
-  alc_status_e                          drain_status;
-  logic           [     ALC_HALF_W-1:0] drain_half_iters;
-  logic                                 drain_last_dec2;
-  logic                                 drain_rd;
-  alc_index_t                           drain_nat_addr;
-  alc_index_t                           drain_int_addr;
-  logic           [                1:0] drain_nat_dec;
-  logic           [                1:0] drain_int_dec;
-  alc_sys_word_t                        drain_sys;
-  alc_par2_word_t                       drain_par2;
-  logic                                 drain_done;
+  logic                                  drain_valid;
+  logic                                  drain_ready;
+  alc_job_ctx_t                          drain_ctx;
+  alc_status_e                           drain_status;
+  logic            [     ALC_HALF_W-1:0] drain_half_iters;
+  logic                                  drain_last_dec2;
+  logic                                  drain_rd;
+  alc_index_t                            drain_nat_addr;
+  alc_index_t                            drain_int_addr;
+  logic            [                1:0] drain_nat_dec;
+  logic            [                1:0] drain_int_dec;
+  alc_sys_word_t                         drain_sys;
+  alc_par2_word_t                        drain_par2;
+  logic                                  drain_done;
 
   // ==========================================================================
   // Re-encoder towards output
   // ==========================================================================
 
-  logic           [     ALC_RING_W-1:0] lookup_ring;
-  logic           [     ALC_SLOT_W-1:0] lookup_slot;
-  logic           [      ALC_TAG_W-1:0] lookup_tag;
-  logic                                 lookup_hit;
-  logic           [    ALC_STATE_W-1:0] lookup_s0n1;
-  logic           [    ALC_STATE_W-1:0] lookup_s0n2;
-  logic                                 lookup_dec2;
-  logic                                 lookup_busy;
-  logic                                 lookup_release;
+  logic            [     ALC_RING_W-1:0] lookup_ring;
+  logic            [     ALC_SLOT_W-1:0] lookup_slot;
+  logic            [      ALC_TAG_W-1:0] lookup_tag;
+  logic                                  lookup_hit;
+  logic            [    ALC_STATE_W-1:0] lookup_s0n1;
+  logic            [    ALC_STATE_W-1:0] lookup_s0n2;
+  logic                                  lookup_dec2;
+  logic                                  lookup_busy;
+  logic                                  lookup_release;
 
-  logic                                 job_valid;
-  logic                                 job_ready;
-  alc_job_ctx_t                         job_ctx;
-  alc_status_e                          job_status;
-  logic           [     ALC_HALF_W-1:0] job_half_iters;
-  logic                                 job_write;
-  logic                                 cpl_valid;
-  logic                                 cpl_ready;
-  logic           [                1:0] cpl_dec;
-  logic           [ALC_NUM_STREAMS-1:0] cpl_code;
-  logic           [ALC_NUM_STREAMS-1:0] cpl_code_en;
-  logic                                 cpl_last;
-  logic                                 sum_valid;
-  logic                                 sum_ready;
-  logic                                 sum_end_err;
-  logic           [   ALC_ERRCNT_W-1:0] sum_chan_errors;
+  logic                                  job_valid;
+  logic                                  job_ready;
+  alc_job_ctx_t                          job_ctx;
+  alc_status_e                           job_status;
+  logic            [     ALC_HALF_W-1:0] job_half_iters;
+  logic                                  job_write;
+  logic                                  cpl_valid;
+  logic                                  cpl_ready;
+  logic            [                1:0] cpl_dec;
+  logic            [ALC_NUM_STREAMS-1:0] cpl_code;
+  logic            [ALC_NUM_STREAMS-1:0] cpl_code_en;
+  logic                                  cpl_last;
+  logic                                  sum_valid;
+  logic                                  sum_ready;
+  logic                                  sum_end_err;
+  logic            [   ALC_ERRCNT_W-1:0] sum_chan_errors;
+
+  // ==========================================================================
+  // Abort and watchdog
+  // ==========================================================================
+
+  alc_half_state_e [      NumHalves-1:0] half_state;
+  logic                                  load_ptr;
+  logic                                  drain_ptr;
+  logic                                  disp_ptr_q;
+  logic                                  dispatch;
+  logic                                  rec_take;
+
+  logic            [      NumHalves-1:0] pending_q;
+  logic            [      NumHalves-1:0] kill_q;
+  logic            [      NumHalves-1:0] timeout_q;
+  logic            [     ALC_RING_W-1:0] ring_q             [NumHalves];
+  wdog_count_t                           count_q            [NumHalves];
+  wdog_count_t                           count_d            [NumHalves];
+  wdog_count_t                           limit_q;
+
+  logic            [      NumHalves-1:0] offered;
+  logic            [      NumHalves-1:0] paused;
+  logic            [      NumHalves-1:0] counting;
+  logic            [      NumHalves-1:0] expire;
+  logic            [      NumHalves-1:0] ring_hit;
+  logic            [      NumHalves-1:0] killable;
+
+  logic                                  load_abort;
+  logic                                  drain_abort;
+  alc_status_e                           drain_abort_status;
+
+  assign dispatch = disp_valid_i && disp_ready_o;
+  assign rec_take = rec_valid_o && rec_ready_i;
+
+  // Halves are dispatched in strict alternation, as in the core.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_ptr_q <= 1'b0;
+    end else if (dispatch) begin
+      disp_ptr_q <= !disp_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= wdog_limit_i;
+    end
+  end
+
+  // The count stops at the limit and holds while the job waits for the
+  // decoder, for the drain units of the other half or for record space.
+  always_comb begin
+    for (int half = 0; half < NumHalves; half++) begin
+      logic other_draining;
+      other_draining = (half_state[1-half] == ALC_HALF_DRAINING);
+      offered[half] = rec_valid_o && (drain_ptr == 1'(half));
+      paused[half]   = (half_state[half] == ALC_HALF_READY) ||
+                       ((half_state[half] == ALC_HALF_DECODED) && other_draining) ||
+                       (offered[half] && !rec_ready_i);
+      killable[half] = pending_q[half] && !kill_q[half] && !offered[half];
+      ring_hit[half] = killable[half] && abort_ring_i[ring_q[half]];
+      expire[half] = killable[half] && (limit_q != '0) && (count_q[half] >= limit_q);
+      counting[half] = pending_q[half] && !kill_q[half] && !paused[half] &&
+                       (limit_q != '0) && (count_q[half] < limit_q);
+      count_d[half] = count_q[half] + wdog_count_t'(counting[half]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      kill_q    <= '0;
+      timeout_q <= '0;
+      for (int half = 0; half < NumHalves; half++) begin
+        ring_q[half]  <= '0;
+        count_q[half] <= '0;
+      end
+    end else begin
+      for (int half = 0; half < NumHalves; half++) begin
+        if (dispatch && (disp_ptr_q == 1'(half))) begin
+          pending_q[half] <= 1'b1;
+          kill_q[half]    <= 1'b0;
+          timeout_q[half] <= 1'b0;
+          ring_q[half]    <= disp_ctx_i.ring;
+          count_q[half]   <= '0;
+        end else begin
+          count_q[half] <= count_d[half];
+          if (rec_take && (drain_ptr == 1'(half))) begin
+            pending_q[half] <= 1'b0;
+            kill_q[half]    <= 1'b0;
+          end else if (ring_hit[half] || expire[half]) begin
+            // A ring abort in the same cycle as expiry takes precedence.
+            kill_q[half]    <= 1'b1;
+            timeout_q[half] <= !ring_hit[half];
+          end
+        end
+      end
+    end
+  end
+
+  assign load_abort = kill_q[load_ptr] && (half_state[load_ptr] == ALC_HALF_LOADING);
+  assign drain_abort = kill_q[drain_ptr] && (half_state[drain_ptr] == ALC_HALF_DRAINING);
+  assign drain_abort_status = timeout_q[drain_ptr] ? ALC_ST_TIMEOUT : ALC_ST_ABORTED;
 
   // ==========================================================================
   // Units
@@ -138,6 +244,7 @@ module alc_slice
     .load_par2_o   (load_par2),
     .load_done_o   (load_done),
     .load_status_o (load_status),
+    .abort_i       (load_abort),
     .rd_req_valid_o(rd_req_valid_o),
     .rd_req_ready_i(rd_req_ready_i),
     .rd_req_o      (rd_req_o),
@@ -166,7 +273,10 @@ module alc_slice
     .load_par2_i       (load_par2),
     .load_done_i       (load_done),
     .load_status_i     (load_status),
-    .abort_i           ('0),
+    .abort_i           (kill_q),
+    .half_state_o      (half_state),
+    .load_ptr_o        (load_ptr),
+    .drain_ptr_o       (drain_ptr),
     .hi_start_o        (hi_start),
     .hi_dec2_o         (hi_dec2),
     .hi_end_o          (hi_end),
@@ -268,7 +378,8 @@ module alc_slice
     .sum_valid_o       (sum_valid),
     .sum_ready_i       (sum_ready),
     .sum_end_err_o     (sum_end_err),
-    .sum_chan_errors_o (sum_chan_errors)
+    .sum_chan_errors_o (sum_chan_errors),
+    .abort_i           (drain_abort)
   );
 
   alc_out u_out (
@@ -301,7 +412,9 @@ module alc_slice
     .rec_valid_o      (rec_valid_o),
     .rec_ready_i      (rec_ready_i),
     .rec_o            (rec_o),
-    .drain_done_o     (drain_done)
+    .drain_done_o     (drain_done),
+    .abort_i          (drain_abort),
+    .abort_status_i   (drain_abort_status)
   );
 
   // ==========================================================================
@@ -314,5 +427,28 @@ module alc_slice
   `ALC_ASSERT_HANDSHAKE(a_slice_wr_req_hold, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ALC_ASSERT_HANDSHAKE(a_slice_wr_hold, wr_valid_o, wr_ready_i, wr_beat_o)
   `ALC_ASSERT(a_slice_idle_busy, !(idle_o && busy_o))
+
+  // one record per dispatched job
+  `ALC_ASSERT_IMPLY(a_slice_disp_free, dispatch,
+                    !pending_q[disp_ptr_q] && (half_state[disp_ptr_q] == ALC_HALF_FREE))
+  `ALC_ASSERT_IMPLY(a_slice_rec_pending, rec_valid_o, pending_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_rec_ring, rec_valid_o, rec_o.ring == ring_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_free_after_rec, drain_done, !pending_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_pending_busy, pending_q != '0, busy_o)
+
+  // watchdog paused
+  `ALC_ASSERT_IMPLY(a_slice_wdog_pause0, paused[0] && !dispatch, count_d[0] == count_q[0])
+  `ALC_ASSERT_IMPLY(a_slice_wdog_pause1, paused[1] && !dispatch, count_d[1] == count_q[1])
+
+  // an abort reaches only the half it was meant for
+  `ALC_ASSERT_IMPLY(a_slice_load_abort_own, load_done && (load_status == ALC_ST_ABORTED),
+                    kill_q[load_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_drain_abort_own, drain_valid && (drain_status == ALC_ST_ABORTED),
+                    kill_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(
+    a_slice_rec_abort_own, rec_valid_o && (rec_o.status inside {ALC_ST_ABORTED, ALC_ST_TIMEOUT}),
+    kill_q[drain_ptr] && (rec_o.status == (timeout_q[drain_ptr] ? ALC_ST_TIMEOUT : ALC_ST_ABORTED)))
+  `ALC_ASSERT_IMPLY(a_slice_kill_pending0, kill_q[0], pending_q[0])
+  `ALC_ASSERT_IMPLY(a_slice_kill_pending1, kill_q[1], pending_q[1])
 
 endmodule

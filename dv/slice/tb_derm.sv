@@ -47,6 +47,7 @@ module tb_derm;
   alc_par2_word_t load_par2;
   logic           load_done;
   alc_status_e    load_status;
+  logic           abort;
   logic           rd_req_valid;
   logic           rd_req_ready;
   alc_mem_req_t   rd_req;
@@ -66,6 +67,7 @@ module tb_derm;
     .load_par2_o   (load_par2),
     .load_done_o   (load_done),
     .load_status_o (load_status),
+    .abort_i       (abort),
     .rd_req_valid_o(rd_req_valid),
     .rd_req_ready_i(rd_req_ready),
     .rd_req_o      (rd_req),
@@ -86,6 +88,8 @@ module tb_derm;
   int                 ready_pct;
   int                 valid_pct;
   int                 requests_after_err;
+  int                 requests_after_abort;
+  int                 writes_after_abort;
   logic               err_sent;
   longint             stream_base        [ALC_MAX_REPLICAS];
   longint             stream_bytes       [ALC_MAX_REPLICAS];
@@ -137,6 +141,9 @@ module tb_derm;
       if (err_sent) begin
         requests_after_err++;
       end
+      if (abort) begin
+        requests_after_abort++;
+      end
       pending.push_back(rd_req);
     end
     if (!rst_n) begin
@@ -179,6 +186,9 @@ module tb_derm;
       got_par2[load_addr]  <= load_par2;
       got_count[load_addr] <= got_count[load_addr] + 1;
     end
+    if (load_we && abort) begin
+      writes_after_abort <= writes_after_abort + 1;
+    end
   end
 
   // ==========================================================================
@@ -188,7 +198,7 @@ module tb_derm;
   task automatic run_case(input int n, input int width, input int period,
                           input int unsigned patterns[6], input int reps, input int scale,
                           input int value_mode, input int inject_err, input string name,
-                          input int reset_after = 0);
+                          input int reset_after = 0, input int abort_after = 0);
     chandle       h;
     alc_job_ctx_t ctx;
     int           bytes;
@@ -197,6 +207,7 @@ module tb_derm;
     int           expected;
     int           got;
     int           half;
+    int           outstanding_at_abort;
 
     case_errors = errors;
     h = alc_dpi_new();
@@ -256,6 +267,9 @@ module tb_derm;
     err_beat           = inject_err ? $urandom_range(bytes / 16 * reps - 1) : -1;
     err_sent           = 1'b0;
     requests_after_err = 0;
+    requests_after_abort = 0;
+    writes_after_abort = 0;
+    outstanding_at_abort = 0;
 
     // hand over the job
     @(posedge clk);
@@ -278,10 +292,44 @@ module tb_derm;
       return;
     end
 
+    // abort, with reads in flight when the job has reached its run phase
+    if (abort_after != 0) begin
+      repeat (abort_after - 1) @(posedge clk);
+      if (abort_after > 20) begin
+        while (pending.size() < 2 && !load_done && cycle - start < CaseCycles) @(posedge clk);
+      end
+      outstanding_at_abort = pending.size();
+      abort <= 1'b1;
+    end
+
     while (!load_done && cycle - start < CaseCycles) @(posedge clk);
+    abort <= 1'b0;
     if (!load_done) begin
       $display("ERROR: %s hung", name);
       errors++;
+    end else if (abort_after != 0) begin
+      if (load_status != ALC_ST_ABORTED) begin
+        $display("ERROR: %s status %s", name, load_status.name());
+        errors++;
+      end
+      if (pending.size() != 0) begin
+        $display("ERROR: %s done with %0d bursts outstanding", name, pending.size());
+        errors++;
+      end
+      if (requests_after_abort > 1) begin
+        $display("ERROR: %s issued %0d reads after the abort", name, requests_after_abort);
+        errors++;
+      end
+      // the abort is registered, so one couple can still be written
+      if (writes_after_abort > 2) begin
+        $display("ERROR: %s wrote %0d couples after the abort", name, writes_after_abort);
+        errors++;
+      end
+      if (abort_after > 20 && outstanding_at_abort == 0) begin
+        $display("ERROR: %s no read was in flight at the abort", name);
+        errors++;
+      end
+      $display("     %s: %0d bursts in flight at the abort", name, outstanding_at_abort);
     end else if (inject_err) begin
       if (load_status != ALC_ST_LLR_READ_ERR) begin
         $display("ERROR: %s status %s", name, load_status.name());
@@ -357,6 +405,7 @@ module tb_derm;
     cycle      = 0;
     load_valid = 1'b0;
     load_ctx   = '0;
+    abort      = 1'b0;
     rd_valid   = 1'b0;
     beat_index = 0;
     ready_pct  = 60;
@@ -409,6 +458,14 @@ module tb_derm;
     run_case(400, 7, 1, patterns, 2, 8, 0, 1, "read_err_a");
     run_case(160, 4, 1, patterns, 1, 8, 0, 1, "read_err_b");
     run_case(100, 6, 1, patterns, 1, 8, 0, 0, "after_err");
+
+    // abort before the reads start, with reads in flight, and at a stall
+    run_case(600, 8, 1, patterns, 3, 8, 0, 0, "abort_early", 0, 1);
+    run_case(900, 8, 1, patterns, 3, 8, 0, 0, "abort_in_flight", 0, 150);
+    valid_pct = 10;
+    run_case(900, 6, 1, patterns, 4, 8, 0, 0, "abort_slow_beats", 0, 400);
+    valid_pct = 70;
+    run_case(300, 5, 1, patterns, 2, 8, 0, 0, "after_abort");
 
     // reset in mid-traffic, then a clean job
     run_case(900, 8, 1, patterns, 3, 8, 0, 0, "reset_mid", 400);

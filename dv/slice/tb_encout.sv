@@ -122,6 +122,8 @@ module tb_encout;
   logic                              wr_rsp_err;
   logic                              rec_valid;
   logic                              rec_ready;
+  logic                              abort;
+  alc_status_e                       abort_status;
   alc_record_t                       rec;
 
   alc_enc_acc u_acc (
@@ -189,7 +191,8 @@ module tb_encout;
     .sum_valid_o       (sum_valid),
     .sum_ready_i       (sum_ready),
     .sum_end_err_o     (sum_end_err),
-    .sum_chan_errors_o (sum_chan_errors)
+    .sum_chan_errors_o (sum_chan_errors),
+    .abort_i           (abort)
   );
 
   alc_out u_out (
@@ -222,7 +225,9 @@ module tb_encout;
     .rec_valid_o      (rec_valid),
     .rec_ready_i      (rec_ready),
     .rec_o            (rec),
-    .drain_done_o     (drain_done)
+    .drain_done_o     (drain_done),
+    .abort_i          (abort),
+    .abort_status_i   (abort_status)
   );
 
   // ==========================================================================
@@ -270,6 +275,7 @@ module tb_encout;
   int                 wr_err_burst;
   int                 bursts;
   int                 ready_pct;
+  int                 requests_after_abort;
 
   always @(posedge clk) begin
     wr_req_ready <= ($urandom_range(99) < ready_pct);
@@ -290,6 +296,9 @@ module tb_encout;
         errors++;
       end
       granted.push_back(wr_req);
+      if (abort) begin
+        requests_after_abort++;
+      end
     end
     if (!rst_n) begin
     end else if (wr_valid && wr_ready) begin
@@ -382,7 +391,8 @@ module tb_encout;
   task automatic run_case(input int n, input int p0, input int p1, input int p2, input int p3,
                           input int mask, input int reenc, input int crc_len, input int flips,
                           input int last_dec2, input int write_err, input alc_status_e status,
-                          input string name, input int reset_after = 0);
+                          input string name, input int reset_after = 0,
+                          input int abort_after = 0, input alc_status_e kill = ALC_ST_ABORTED);
     chandle       h;
     alc_job_ctx_t ctx;
     int           start;
@@ -393,6 +403,9 @@ module tb_encout;
     longint       dec_base;
     longint       code_base;
     int           bytes;
+    int           in_flight;
+    bit           killed;
+    bit           drained_at_record;
 
     case_errors = errors;
     h = alc_dpi_new();
@@ -548,10 +561,56 @@ module tb_encout;
       errors++;
     end
     drain_valid <= 1'b0;
+
+    // abort held from the drain until the half is free, with writes in
+    // flight when the job writes at all
+    killed               = 1'b0;
+    in_flight            = 0;
+    requests_after_abort = 0;
+    if (abort_after != 0) begin
+      repeat (abort_after - 1) @(posedge clk);
+      if (abort_after > 20) begin
+        while (granted.size() == 0 && rsp_delay.size() == 0 && !rec_valid &&
+               cycle - start < CaseCycles) begin
+          @(posedge clk);
+        end
+      end
+      in_flight = granted.size() + rsp_delay.size();
+      killed = !rec_valid;
+      abort_status <= kill;
+      abort <= 1'b1;
+    end
+
+    drained_at_record = 1'b1;
     while (!(rec_valid && rec_ready) && cycle - start < CaseCycles) @(posedge clk);
+    drained_at_record = (granted.size() == 0) && (rsp_delay.size() == 0);
     if (!(rec_valid && rec_ready)) begin
       $display("ERROR: %s hung", name);
       errors++;
+    end else if (killed) begin
+      if (rec.status != kill || rec.tag != ctx.tag || rec.ring != ctx.ring ||
+          rec.slot != ctx.slot) begin
+        $display("ERROR: %s record ids %h %h %h %h", name, rec.status, rec.tag, rec.ring, rec.slot);
+        errors++;
+      end
+      if (rec.half_iters != 0 || rec.crc_checked || rec.crc_pass || rec.enc_end_err ||
+          rec.chan_errors != 0 || rec.crc_value != 0) begin
+        $display("ERROR: %s aborted record carries words 2 and 3", name);
+        errors++;
+      end
+      if (!drained_at_record) begin
+        $display("ERROR: %s record before every write response", name);
+        errors++;
+      end
+      if (requests_after_abort > 1) begin
+        $display("ERROR: %s %0d write bursts after the abort", name, requests_after_abort);
+        errors++;
+      end
+      if (abort_after > 20 && in_flight == 0) begin
+        $display("ERROR: %s no write in flight at the abort", name);
+        errors++;
+      end
+      $display("     %s: %0d bursts in flight at the abort", name, in_flight);
     end else begin
       alc_status_e expected_status;
       expected_status = write_err ? ALC_ST_WRITE_ERR : status;
@@ -612,6 +671,7 @@ module tb_encout;
       end
     end
     while (!drain_done && cycle - start < CaseCycles) @(posedge clk);
+    abort <= 1'b0;
     if (granted.size() != 0 || rsp_delay.size() != 0) begin
       $display("ERROR: %s record before every write response", name);
       errors++;
@@ -648,6 +708,8 @@ module tb_encout;
     drain_valid  = 1'b0;
     drain_ctx    = '0;
     drain_status = ALC_ST_OK;
+    abort        = 1'b0;
+    abort_status = ALC_ST_ABORTED;
     beat_index   = 0;
     ready_pct    = 70;
     rst_n        = 1'b0;
@@ -682,6 +744,17 @@ module tb_encout;
     run_case(48, 11, 24, 0, 24, 0, 1, 16, 0, 2, 0, ALC_ST_LLR_READ_ERR, "llr_read_err");
     run_case(48, 11, 24, 0, 24, 0, 1, 16, 0, 2, 0, ALC_ST_ABORTED, "aborted");
     run_case(48, 11, 24, 0, 24, 1, 2, 32, 5, 2, 0, ALC_ST_OK, "n48_after");
+
+    // aborts with writes in flight, in pass 1, and of a job already aborted
+    ready_pct = 25;
+    run_case(752, 19, 376, 224, 600, 0, 1, 16, 10, 2, 0, ALC_ST_OK, "abort_writes", 0, 100);
+    run_case(752, 19, 376, 224, 600, 1, 2, 16, 10, 2, 0, ALC_ST_OK, "timeout_writes", 0, 300,
+             ALC_ST_TIMEOUT);
+    ready_pct = 70;
+    run_case(752, 19, 376, 224, 600, 0, 1, 16, 10, 0, 0, ALC_ST_OK, "abort_pass1", 0, 5);
+    run_case(48, 11, 24, 0, 24, 0, 1, 16, 0, 2, 0, ALC_ST_ABORTED, "timeout_of_aborted", 0, 1,
+             ALC_ST_TIMEOUT);
+    run_case(752, 19, 376, 224, 600, 1, 2, 32, 10, 2, 0, ALC_ST_OK, "after_abort");
 
     // reset in mid-drain, then a clean job
     ready_pct = 40;
