@@ -64,7 +64,9 @@ the AXI ID. Each client has one read port and one write port.
      - data, last beat of the burst, error (response other than OKAY)
 
 Beats return to a client in its own request order. A client that holds
-rd_ready_o low stalls only itself.
+rd_ready_o low stalls only itself. Each client may have at most eight read
+bursts in flight (parameter CLIENT_SLOTS of alc_dma), so a stalled client
+holds at most half of the reorder buffer.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
@@ -145,6 +147,18 @@ slots.
    * - core_busy_i[NUM_CORES]
      - in
      - a core holds at least one job
+   * - ring_reads_pending_i[4]
+     - in
+     - the ring has descriptor reads outstanding (STATUS.READS_PENDING)
+   * - ring_clear_o[4], cring_clear_o
+     - out
+     - an accepted SIZE write, which sets the ring's indices to 0
+   * - dispatch_hold_o
+     - out
+     - CTRL.DISPATCH_HOLD
+
+A completion-write error reaches alc_csr as an err_event_i with valid low,
+carrying the slot and tag, in the same cycle as irq_event_i.cwrite_err.
 
 alc_jobq takes a reference in the same cycle it sees the profile enabled,
 before it reads any table word, and drops it when the profile's words have
@@ -208,7 +222,34 @@ reference held.
      - in
      - all couples written (OK), or LLR_READ_ERR, or ABORTED
 
-5.2 Decision writes (towards alc_enc_acc)
+5.2 Half state and abort
+------------------------
+
+.. list-table:: alc_core state and abort ports
+   :header-rows: 1
+
+   * - signal
+     - dir at core
+     - meaning
+   * - abort_i[2]
+     - in
+     - abort the job of half A or B, from flops in alc_slice
+   * - half_state_o[2] (alc_half_state_e)
+     - out
+     - state of each half
+   * - load_ptr_o, drain_ptr_o
+     - out
+     - the half that loads next and the half that drains next
+
+An aborted half follows its state. A LOADING half ends when alc_derm reports
+ABORTED. A READY half becomes DECODED with status ABORTED in its decode turn.
+A DECODING half cancels the SISO, the fetch and the CRC pass and becomes
+DECODED with status ABORTED. DECODED and DRAINING halves are left to alc_enc
+and alc_out, which stop at their next couple, wait for every write response
+and hand over a record with ABORTED or TIMEOUT. The other half is never
+disturbed. An aborted job reports zero half-iterations.
+
+5.3 Decision writes (towards alc_enc_acc)
 -----------------------------------------
 
 .. list-table:: alc_core decision-write port
@@ -233,7 +274,12 @@ reference held.
      - out
      - context of the DECODING half
 
-5.3 Draining (towards alc_enc and alc_out)
+A half-iteration cancelled by a CRC pass sends hi_start_o, then hi_end_o with
+hi_last_o and no decision write, and the previous half-iteration's result
+stands. In CRC mode the last half-iteration raises hi_end_o and hi_last_o
+before the CRC verdict. An aborted job sends no hi_end_o.
+
+5.4 Draining (towards alc_enc and alc_out)
 ------------------------------------------
 
 .. list-table:: alc_core drain port
@@ -261,7 +307,7 @@ reference held.
      - in
      - the record has been handed over; the half becomes FREE
 
-5.4 Monitor outputs
+5.5 Monitor outputs
 -------------------
 
 alc_core drives these for the testbench's bound monitor. Nothing in the
@@ -294,6 +340,15 @@ design reads them.
    * - hi_done_o
      - out
      - its last result has been emitted
+   * - hi_hold_i
+     - in
+     - hold the first backward step and the last forward step, so nothing is written
+   * - hi_cancel_i
+     - in
+     - drop the half-iteration at once, with no further output or hi_done_o
+   * - idle_o
+     - out
+     - nothing is in flight, after a cancel has been flushed
    * - in_valid_i, in_ready_o
      - in, out
      - step input handshake
@@ -312,7 +367,34 @@ of one job, and treats them as zero where ``first`` is set. Results of a
 window come out in descending position order, windows in ascending order.
 The first half-iteration of decoder 1 carries LA = LB = LC = 0.
 
-7. alc_perm
+7. alc_enc, alc_enc_acc and alc_out
+===================================
+
+alc_enc_acc keeps up to two pass-1 results, matched by ring, slot and tag.
+alc_enc looks its job up (lookup_* ports) when it takes a half from the drain
+port and releases the entry when done. It then streams couples to alc_out on
+three valid/ready links, listed below.
+
+.. list-table:: alc_enc towards alc_out
+   :header-rows: 1
+
+   * - link
+     - signals
+     - meaning
+   * - job
+     - job_valid, job_ready, job_ctx, job_status, job_half_iters, job_write
+     - one per drained half, before its couples
+   * - couple
+     - cpl_valid, cpl_ready, cpl_dec[2], cpl_code[6], cpl_code_en[6], cpl_last
+     - decision and re-encoded bits of couple k, and which code bits are emitted
+   * - summary
+     - sum_valid, sum_ready, sum_end_err, sum_chan_errors
+     - end-state check and channel error count, after the last couple
+
+alc_out raises drain_done once the record has been handed over, to both
+alc_core and alc_enc.
+
+8. alc_perm
 ===========
 
 .. list-table:: alc_perm ports
