@@ -5,7 +5,7 @@
 SHELL        := /bin/bash
 BUILD        ?= build
 BUILDS       := full layout small
-TEST_AREAS   := model siso core dma ctrl slice top
+TEST_AREAS   := model ram siso core dma ctrl slice top
 KNOWN_FAIL   := dv/known_failures.txt
 VERILATOR    ?= verilator
 SLANG        ?= slang
