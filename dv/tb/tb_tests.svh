@@ -699,7 +699,7 @@ class tb_tests;
     mbps       = real'(2 * 752 * (total - skip)) * 533.0 / real'(stop_cycle - start);
     tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
                       total - skip, stop_cycle - start, mbps));
-    if (mbps < 850.0) tb_info("PERF throughput misses its target");
+    if (mbps < 850.0) tb_error("PERF throughput misses its target");
   endtask
 
   task test_perf_latency();
@@ -717,7 +717,40 @@ class tb_tests;
     latency = env.cring_region.last_write - job.llr_region[0].last_read;
     tb_info($sformatf("PERF latency: %0d cycles from last LLR beat to record (target 11500)",
                       latency));
-    if (latency > 11500) tb_info("PERF latency misses its target");
+    if (latency > 11500) tb_error("PERF latency misses its target");
+  endtask
+
+  // Same measurement on a punctured mask, a narrower LLR or the long window
+  task perf_latency_at(int mask, int llr_width, int lsb_scale, int window64);
+    tb_profile prof;
+    tb_job     job;
+    longint    latency;
+    env.mem.set_fixed(200);
+    env.axil.delay_pct = 0;
+    prof = new();
+    prof.set_dvb_rcs(752);
+    prof.window64 = window64;
+    env.program_profile(0, prof);
+    job            = env.new_job(0, 752);
+    job.mask       = mask;
+    job.iterations = 6;
+    job.es_mode    = ALC_ES_OFF;
+    job.llr_width  = llr_width;
+    job.lsb_scale  = lsb_scale;
+    job.replicas   = 1;
+    job.reenc_mode = ALC_REENC_MOTHER;
+    job.stim       = TB_STIM_NOISY;
+    env.prepare(job);
+    env.submit(job, 0);
+    env.wait_idle();
+    latency = env.cring_region.last_write - job.llr_region[0].last_read;
+    tb_info($sformatf({"PERF latency: mask %0d, %0d-bit, W %0d: %0d cycles from last LLR beat",
+                       " to record (target 11500)"}, mask, llr_width, window64 ? 64 : 32,
+                      latency));
+    tb_info($sformatf("PERF stream of %0d beats, first extrinsic write %0d cycles after its last",
+                      job.llr_region[0].read_bytes / 16,
+                      job.first_mon - job.llr_region[0].last_read));
+    if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
 
   // ==========================================================================
@@ -743,6 +776,9 @@ class tb_tests;
       "full": test_full();
       "perf_tput": test_perf_tput();
       "perf_latency": test_perf_latency();
+      "perf_latency_r45": perf_latency_at(1, 6, 8, 0);
+      "perf_latency_r67": perf_latency_at(2, 6, 8, 0);
+      "perf_latency_w64": perf_latency_at(0, 8, 2, 1);
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     stop();
