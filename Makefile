@@ -12,7 +12,7 @@ SLANG        ?= slang
 YOSYS        ?= yosys
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth pnr model-lib accuracy-probe perf clean
+.PHONY: all lint test elab synth pnr pnr-synth clean
 
 all: lint test elab
 
@@ -79,6 +79,10 @@ synth:
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+pnr-synth:
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
 
 clean:
 	rm -rf $(BUILD)

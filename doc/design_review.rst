@@ -1,0 +1,123 @@
+=================================
+Allalin-CTC design review record
+=================================
+
+1. Method
+=========
+
+The microarchitecture was reviewed before design by reviewers who had only
+the requirements and the plan. Each worked concrete cases through the plan
+step by step and reported only faults that could be shown with a failing
+case. A second review of the same kind followed. Every fault and its fix is
+listed below, with the test or run that covers it. A row whose test does not
+exist yet says so.
+
+2. First review
+===============
+
+The findings of the first review are listed below.
+
+.. list-table:: First review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - The prologue start metrics had no storage. At N = 752 with W = Lp = 32 the alpha at position 720 lay in a window bank that decoder 2 overwrote, and at N = 64 with Lp = 64 the acquisition read a boundary word in the cycle window 0 rewrote it.
+     - serious
+     - Prologues run only in each decoder's first half-iteration. Later half-iterations start from per-decoder carry registers, copied to start registers when the half-iteration begins.
+     - test-siso and test-core: N = 48 and 64 with Lp = 64 over several iterations, bit-exact against the model
+   * - DR-2
+     - The CRC early-stop pass had no slot. Run serially it cost 94 cycles per half-iteration, and overlapped it read decisions the next half-iteration had already rewritten.
+     - serious
+     - The pass overlaps the next half-iteration's first forward window, which holds its first write until the pass ends. On a pass the next half-iteration is cancelled with nothing written.
+     - test-core: CRC early stop at the first half-iteration and no convergence by the last, bit-exact against the model
+   * - DR-3
+     - A profile rewritten between validation and dispatch let a job decode with tables it was never validated against and report OK.
+     - serious
+     - A reference is held from the enabled check until the job's own copy of the profile is complete. Tables are writable only while disabled and unreferenced.
+     - test-ctrl profswap and test-top profile_swap: a profile disabled and rewritten while descriptors of it wait
+   * - DR-4
+     - Descriptor reads outstanding at abort or halt either moved a reprogrammed ring's index or left passed descriptors without a record.
+     - serious
+     - The consumer index advances only as data returns in order while the ring runs. Late data is dropped. Abort completion and ring reprogramming wait for zero outstanding reads.
+     - test-ctrl abort and desc_err, test-top abort and desc_err; the exactly-once proof is listed as a known issue until it lands
+   * - DR-5
+     - A completion write error still advanced the producer index, so software read a stale record.
+     - serious
+     - The producer index is held, slot and tag are latched, record writes stop and the interrupt is raised. Clearing the error retries the record.
+     - test-ctrl cwerr and test-top cwerr
+   * - DR-6
+     - The watchdog fired on legitimate back-pressure (full completion ring, waiting for the decoder).
+     - serious
+     - The watchdog counts from dispatch to record hand-over and pauses while READY and while the record waits for ring space.
+     - test-top watchdog (TIMEOUT under a short limit); pause states are asserted in alc_slice but no directed test holds a job in them
+   * - DR-7
+     - The latency budget assumed the re-encoder off and missed the target with it on (11,934 cycles).
+     - serious
+     - Pass 1 is accumulated during decoding, pass 2 runs on two read streams after it, and the output is packed as pass 2 reads. Budget 10,862 cycles.
+     - make perf-top, test perf_latency: 10,799 cycles with the re-encoder on
+   * - DR-8
+     - Validation accepted non-bijective permutations (N = 750 with the N = 752 parameters reaches 598 addresses).
+     - serious
+     - ARP bijection check at validation, by a sequential binary gcd and the residues mod 4.
+     - test-model, test-ctrl reject and test-top reject: N = 750 with the N = 752 parameters
+   * - DR-9
+     - The two-core 512-couple layout exceeded about 60,000 cells with small arrays in flops.
+     - serious
+     - Arrays of 1,024 bits or more sit behind macro-capable wrappers, write staging is shared, and the first synthesis reports cells per unit.
+     - make synth cell report, listed as a known issue until it is run on the layout build
+   * - DR-10
+     - Window boundaries start at zero in the first iteration and may cost accuracy at rate 6/7.
+     - open
+     - Measured with the bit-true model against floating-point max-log-MAP before the window schedule is final.
+     - make accuracy-probe: 0.12 dB (rate 4/5) and 0.09 dB (rate 6/7) at W = 32, within 0.15 dB, so boundaries stay zero in the first iteration
+   * - DR-11
+     - The read-capacity line of the budget was wrong, and four 8-bit replicas need 1.38 beats per clock.
+     - minor
+     - Budget corrected. The throughput point uses one replica, and the specification states the replica cost.
+     - not measured yet: no replica throughput test exists
+
+3. Second review
+================
+
+The second review's cases are listed below.
+
+.. list-table:: Second review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - Sixteen cores draining together each took a shared write-staging slot for re-encoded data and then needed a second for decisions. All eight slots were held by partial bursts and no burst could complete.
+     - serious
+     - A writer asks for the bus only with a complete burst in its own buffer and sends it without gaps, so no shared resource is held while data is awaited.
+     - make perf-top (16 cores draining mother-rate output together) and the bounded alc_dma write proof of make formal
+   * - R2-2
+     - A profile was disabled and rewritten during the gcd step of a validation that had not yet taken its reference, and the job used the new tables.
+     - serious
+     - The reference is taken in the cycle the profile is seen enabled, before any table word is read, and dropped after the job's own copy.
+     - test-ctrl profswap, second phase, and the same-cycle take and disable case
+   * - R2-3
+     - With the completion ring full, a job waiting for its core's re-encoder and output unit (held by the other half's finished job) kept counting its watchdog and was aborted.
+     - serious
+     - The watchdog also pauses while the job waits for the re-encoder and output unit held by the other half.
+     - rule asserted in alc_slice; no directed test yet, listed as a known issue
+   * - R2-4
+     - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
+     - serious
+     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,886 cycles at rate 4/5, 10,857 at rate 6/7 and 11,183 at rate 1/3 with W = 64. The margin depends on that shallow buffering, and a deeper loader must be measured again.
+     - make perf-top, tests perf_latency_r45, perf_latency_r67 and perf_latency_w64
+   * - R2-5
+     - Training window boundaries in the first iteration, the fallback for a missed accuracy target, does not fit two window banks.
+     - moderate
+     - No change. The accuracy probe meets the target with zero boundaries, so the fallback is not built and two banks stay.
+     - make accuracy-probe
