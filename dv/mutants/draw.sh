@@ -19,7 +19,8 @@ declare -A target=(
   [alc_core.sv]=test-core [alc_core_ctrl.sv]=test-core
   [alc_core_fetch.sv]=test-core [alc_perm.sv]=test-core
   [alc_dma.sv]=test-dma [alc_dma_rd.sv]=test-dma [alc_dma_wr.sv]=test-dma
-  [alc_csr.sv]=test-ctrl [alc_jobq.sv]=test-ctrl [alc_jobq_cmpl.sv]=test-ctrl
+  [alc_csr.sv]=test-ctrl [alc_csr_prof.sv]=test-ctrl [alc_csr_ring.sv]=test-ctrl
+  [alc_jobq.sv]=test-ctrl [alc_jobq_cmpl.sv]=test-ctrl
   [alc_jobq_fetch.sv]=test-ctrl [alc_jobq_valid.sv]=test-ctrl
   [alc_gcd.sv]=test-ctrl [alc_rem.sv]=test-ctrl
   [alc_derm.sv]=test-slice [alc_enc.sv]=test-slice [alc_enc_acc.sv]=test-slice

@@ -1,0 +1,13 @@
+# ============================================================================
+# test.mk : mutation draw and run targets
+# ============================================================================
+
+.PHONY: mutants mutants-draw
+
+# enabled rows, two at once unless MUTANTS_JOBS says otherwise
+mutants:
+	bash dv/mutants/run.sh -j $${MUTANTS_JOBS:-2}
+
+# MUTANTS_ADD rows appended; an empty table gets 30
+mutants-draw:
+	bash dv/mutants/draw.sh $(MUTANTS_ADD)
