@@ -55,7 +55,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, gcc and
 Python 3 with NumPy. The test command is
 
 ```
-make lint test elab
+make lint test elab formal coverage mutants
 ```
 
 | target | what it runs |
@@ -63,6 +63,9 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full, layout and small builds |
 | `make test` | every self-checking unit and top-level test, then one summary line |
 | `make elab` | Yosys elaboration of every build, no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs at small sizes, each property replayed as SVA in Verilator |
+| `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover points |
+| `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full` | the 16-core, 2,048-couple top-level test |
 | `make perf-top` | throughput and latency at the 16-core build |
 | `make accuracy-probe` | early accuracy probe through the C model |
@@ -90,6 +93,9 @@ make target that measured it.
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding | 1.0 beat per clock | 1.0 | `make test-dma` |
 | standard cells, two-core 512-couple layout build | 303,471 | about 60,000 | `make pnr-synth` |
+| line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
+| proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
+| proofs: alc_dma delivery, order and limits | bounded, depths 12 to 14 | | `make formal` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -112,3 +118,6 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | small-N first half-iterations | with N = 48 and a 64-couple prologue the first half-iteration takes 193 cycles, above N + W + Lp + 24, because the acquisition waits for position Lp - 1 |
 | random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
 | WRITE_ERR record words 2 and 3 | the testbench does not check them |
+| coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
+| job-queue proofs | exactly-once completion and the job cycle bound of alc_jobq are not proved yet |
+| repeated branch-metric code | the a-priori normalization appears in both alc_acs and alc_ext |
