@@ -15,7 +15,7 @@ formal:
 	    $$f > $$out/src/$$(basename $$f); \
 	done; \
 	fail=0; \
-	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long; do \
+	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq; do \
 	  start=$$(date +%s); \
 	  if TMPDIR=/tmp timeout 900 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby \
 	      > $$out/$$p.log 2>&1 && grep -q 'DONE (PASS' $$out/$$p.log \
@@ -26,7 +26,7 @@ formal:
 	    echo "FAIL formal $$p ($$(( $$(date +%s) - start )) s)"; fail=1; \
 	  fi; \
 	done; \
-	for t in fifo rr_arb core_ctrl dma_rd dma_wr; do \
+	for t in fifo rr_arb core_ctrl dma_rd dma_wr jobq; do \
 	  dma="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv"; \
 	  case $$t in \
 	    fifo) srcs="rtl/alc_fifo.sv";; \
@@ -34,6 +34,8 @@ formal:
 	    core_ctrl) srcs="rtl/alc_pkg.sv rtl/alc_core_ctrl.sv";; \
 	    dma_rd) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_dma_rd.sv";; \
 	    dma_wr) srcs="$$dma rtl/alc_dma_wr.sv";; \
+	    jobq) srcs="$$dma rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_jobq_fetch.sv \
+	      rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv";; \
 	  esac; \
 	  log=$$out/sim/$$t.log; \
 	  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \

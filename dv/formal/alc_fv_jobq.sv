@@ -1,0 +1,558 @@
+// ============================================================================
+// alc_fv_jobq.sv : formal harness for alc_jobq completion accounting
+// ============================================================================
+
+`include "alc_assert.svh"
+`include "alc_fv_assume.svh"
+
+module alc_fv_jobq
+  import alc_pkg::*;
+#(
+  parameter  int unsigned NUM_CORES  = 1,
+  parameter  int unsigned NUM_RINGS  = 2,
+  parameter  int unsigned DELAY      = 0,
+  parameter  int unsigned BOUND      = 0,
+  localparam int unsigned SlotBits   = 2,
+  localparam int unsigned NumSlots   = 1 << SlotBits,
+  localparam int unsigned CountWidth = 3,
+  localparam int unsigned WaitWidth  = 6,
+  localparam int unsigned AgeWidth   = 8
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // software
+  input logic [NUM_RINGS-1:0]                 ring_enable_i,
+  input logic [NUM_RINGS-1:0]                 ring_abort_i,
+  input logic [NUM_RINGS-1:0]                 ring_resize_i,
+  input logic [NUM_RINGS-1:0]                 ring_large_i,
+  input logic [NUM_RINGS-1:0][ALC_SLOT_W-1:0] ring_prod_i,
+  input logic                                 dispatch_hold_i,
+  input logic                                 cring_enable_i,
+  input logic [     ALC_SLOT_W-1:0]           cring_cons_i,
+  input logic                                 cring_clear_i,
+  input logic                                 cwerr_clear_i,
+
+  // descriptor and profile memory
+  input logic                        rd_req_ready_i,
+  input logic                        rd_beat_i,
+  input logic                        rd_err_i,
+  input logic [      ALC_DATA_W-1:0] rd_data_i,
+  input logic                        prof_rd_ready_i,
+  input logic                        prof_data_i,
+  input logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
+  input logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
+
+  // record memory
+  input logic wr_req_ready_i,
+  input logic wr_ready_i,
+  input logic wr_rsp_i,
+  input logic wr_rsp_err_i,
+
+  // cores
+  input logic [NUM_CORES-1:0] core_take_i,
+  input logic [NUM_CORES-1:0] core_done_i,
+  input alc_status_e          core_status_i,
+  input logic                 watch_i,
+
+  // progress, for the simulation driver
+  output logic [31:0] passed_o,
+  output logic [31:0] written_o,
+  output logic        watch_done_o
+);
+
+  localparam int unsigned CoreDepth = 2;
+  localparam int unsigned RecordWidth = $clog2(3);
+  localparam logic [ALC_LOG2SIZE_W-1:0] CringLog2Size = ALC_LOG2SIZE_W'(2);
+
+  // ==========================================================================
+  // Design under proof
+  // ==========================================================================
+
+  alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg;
+  alc_ring_stat_t [ALC_NUM_RINGS-1:0] ring_stat;
+  logic           [ALC_NUM_RINGS-1:0] reads_pending;
+  logic           [ALC_NUM_RINGS-1:0] ring_clear;
+  alc_cring_cfg_t                     cring_cfg;
+  logic           [   ALC_SLOT_W-1:0] cring_prod;
+  logic                               hold;
+  logic                               cwerr_clear;
+  alc_irq_event_t                     irq_event;
+  logic                               prof_rd_valid;
+  logic           [ALC_PROFILE_W+6:0] prof_rd_addr;
+  logic                               prof_data_valid;
+  logic                               rd_req_valid;
+  logic                               rd_req_ready;
+  alc_mem_req_t                       rd_req;
+  logic                               rd_valid;
+  logic                               rd_ready;
+  alc_rd_beat_t                       rd_beat;
+  logic                               wr_req_valid;
+  logic                               wr_req_ready;
+  logic                               wr_ready;
+  alc_mem_req_t                       wr_req;
+  logic                               wr_valid;
+  alc_wr_beat_t                       wr_beat;
+  logic                               wr_rsp_valid;
+  logic                               wr_rsp_err;
+  logic           [    NUM_CORES-1:0] disp_valid;
+  logic           [    NUM_CORES-1:0] disp_ready;
+  alc_job_ctx_t                       disp_ctx;
+  logic           [    NUM_CORES-1:0] idle;
+  logic           [    NUM_CORES-1:0] rec_valid;
+  logic           [    NUM_CORES-1:0] rec_ready;
+  alc_record_t    [    NUM_CORES-1:0] rec;
+
+  alc_jobq #(
+    .NUM_CORES  (NUM_CORES),
+    .MAX_COUPLES(ALC_ABS_MAX_COUPLES),
+    .ADDR_WIDTH (40)
+  ) u_dut (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .ring_cfg_i          (ring_cfg),
+    .ring_stat_o         (ring_stat),
+    .ring_reads_pending_o(reads_pending),
+    .ring_clear_i        (ring_clear),
+    .cring_cfg_i         (cring_cfg),
+    .cring_prod_o        (cring_prod),
+    .cring_clear_i       (cring_clear_i && (BOUND == 0)),
+    .dispatch_hold_i     (hold),
+    .cwerr_clear_i       (cwerr_clear),
+    .irq_event_o         (irq_event),
+    // verilator lint_off PINCONNECTEMPTY
+    .err_event_o         (),
+    // verilator lint_on PINCONNECTEMPTY
+    .prof_rd_valid_o     (prof_rd_valid),
+    .prof_rd_ready_i     (prof_rd_ready_i),
+    .prof_rd_addr_o      (prof_rd_addr),
+    .prof_rd_data_valid_i(prof_data_valid),
+    .prof_rd_data_i      (prof_rd_data_i),
+    .prof_enabled_i      (prof_enabled_i),
+    // verilator lint_off PINCONNECTEMPTY
+    .prof_take_o         (),
+    .prof_take_idx_o     (),
+    .prof_drop_o         (),
+    .prof_drop_idx_o     (),
+    // verilator lint_on PINCONNECTEMPTY
+    .rd_req_valid_o      (rd_req_valid),
+    .rd_req_ready_i      (rd_req_ready),
+    .rd_req_o            (rd_req),
+    .rd_valid_i          (rd_valid),
+    .rd_ready_o          (rd_ready),
+    .rd_beat_i           (rd_beat),
+    .wr_req_valid_o      (wr_req_valid),
+    .wr_req_ready_i      (wr_req_ready),
+    .wr_req_o            (wr_req),
+    .wr_valid_o          (wr_valid),
+    .wr_ready_i          (wr_ready),
+    .wr_beat_o           (wr_beat),
+    .wr_rsp_valid_i      (wr_rsp_valid),
+    .wr_rsp_err_i        (wr_rsp_err),
+    .disp_valid_o        (disp_valid),
+    .disp_ready_i        (disp_ready),
+    .disp_ctx_o          (disp_ctx),
+    .idle_i              (idle),
+    .rec_valid_i         (rec_valid),
+    .rec_ready_o         (rec_ready),
+    .rec_i               (rec),
+    // verilator lint_off PINCONNECTEMPTY
+    .abort_ring_o        ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  `ALC_FV_RESET
+
+  // ==========================================================================
+  // Ring registers
+  // ==========================================================================
+
+  // A ring is resized only while it is disabled and has no read in flight,
+  // as software must. An abort is cleared only by its own completion.
+  logic [NUM_RINGS-1:0]                     enable_q;
+  logic [NUM_RINGS-1:0]                     abort_q;
+  logic [NUM_RINGS-1:0]                     clear_q;
+  logic [NUM_RINGS-1:0][ALC_LOG2SIZE_W-1:0] log2size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q   <= '0;
+      abort_q    <= '0;
+      clear_q    <= '0;
+      log2size_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+        clear_q[ring] <= 1'b0;
+        if (irq_event.abort_done[ring]) begin
+          abort_q[ring]  <= 1'b0;
+          enable_q[ring] <= 1'b0;
+        end else if (ring_resize_i[ring] && !enable_q[ring] && !reads_pending[ring] &&
+                     !clear_q[ring]) begin
+          clear_q[ring]    <= 1'b1;
+          log2size_q[ring] <= ring_large_i[ring] ? ALC_LOG2SIZE_W'(2) : ALC_LOG2SIZE_W'(1);
+        end else begin
+          enable_q[ring] <= ring_enable_i[ring] && (log2size_q[ring] != '0);
+          abort_q[ring]  <= abort_q[ring] || ring_abort_i[ring];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ring_cfg   = '0;
+    ring_clear = '0;
+    for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+      ring_cfg[ring].base      = ALC_ADDR_W'(ring) << 12;
+      ring_cfg[ring].log2size  = log2size_q[ring];
+      ring_cfg[ring].prod      = ring_prod_i[ring];
+      ring_cfg[ring].enable    = enable_q[ring];
+      ring_cfg[ring].abort_req = abort_q[ring];
+      ring_clear[ring]         = clear_q[ring];
+    end
+  end
+
+  // The bound proof keeps the completion ring open and drained, so a record
+  // never waits for software.
+  always_comb begin
+    cring_cfg          = '0;
+    cring_cfg.base     = ALC_ADDR_W'(1) << 16;
+    cring_cfg.log2size = CringLog2Size;
+    cring_cfg.enable   = (BOUND != 0) || cring_enable_i;
+    cring_cfg.cons     = (BOUND != 0) ? cring_prod : cring_cons_i;
+  end
+
+  assign hold        = dispatch_hold_i && (BOUND == 0);
+  assign cwerr_clear = cwerr_clear_i || (BOUND != 0);
+
+  // ==========================================================================
+  // Memory
+  // ==========================================================================
+
+  // Each wait is forced to end after DELAY cycles when DELAY is set.
+  function automatic logic due(input logic [WaitWidth-1:0] wait_cycles);
+    return (DELAY != 0) && (wait_cycles >= WaitWidth'(DELAY));
+  endfunction
+
+  logic [          2:0] bursts_q;
+  logic [          1:0] beat_q;
+  logic [          4:0] prof_reads_q;
+  logic                 wr_open_q;
+  logic [WaitWidth-1:0] rd_req_wait_q;
+  logic [WaitWidth-1:0] rd_wait_q;
+  logic [WaitWidth-1:0] prof_wait_q;
+  logic [WaitWidth-1:0] wr_req_wait_q;
+  logic [WaitWidth-1:0] wr_wait_q;
+  logic [WaitWidth-1:0] rsp_wait_q;
+
+  assign rd_req_ready    = rd_req_ready_i || due(rd_req_wait_q);
+  assign rd_valid        = (bursts_q != '0) && (rd_beat_i || due(rd_wait_q));
+  assign rd_beat.data    = rd_data_i;
+  assign rd_beat.last    = (beat_q == 2'd3);
+  assign rd_beat.err     = rd_err_i;
+  assign prof_data_valid = (prof_reads_q != '0) && (prof_data_i || due(prof_wait_q));
+  assign wr_req_ready    = wr_req_ready_i || due(wr_req_wait_q);
+  assign wr_ready        = wr_ready_i || due(wr_wait_q);
+  assign wr_rsp_valid    = wr_open_q && (wr_rsp_i || due(rsp_wait_q));
+  assign wr_rsp_err      = wr_rsp_err_i && (BOUND == 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts_q      <= '0;
+      beat_q        <= '0;
+      prof_reads_q  <= '0;
+      wr_open_q     <= 1'b0;
+      rd_req_wait_q <= '0;
+      rd_wait_q     <= '0;
+      prof_wait_q   <= '0;
+      wr_req_wait_q <= '0;
+      wr_wait_q     <= '0;
+      rsp_wait_q    <= '0;
+    end else begin
+      bursts_q <= bursts_q + 3'(rd_req_valid && rd_req_ready) -
+                  3'(rd_valid && rd_ready && rd_beat.last);
+      if (rd_valid && rd_ready) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      prof_reads_q <= prof_reads_q + 5'(prof_rd_valid && prof_rd_ready_i) - 5'(prof_data_valid);
+      if (wr_valid && wr_ready) begin
+        wr_open_q <= 1'b1;
+      end else if (wr_rsp_valid) begin
+        wr_open_q <= 1'b0;
+      end
+
+      rd_req_wait_q <= (rd_req_valid && !rd_req_ready) ? rd_req_wait_q + 1'b1 : '0;
+      rd_wait_q     <= ((bursts_q != '0) && !rd_valid) ? rd_wait_q + 1'b1 : '0;
+      prof_wait_q   <= ((prof_reads_q != '0) && !prof_data_valid) ? prof_wait_q + 1'b1 : '0;
+      wr_req_wait_q <= (wr_req_valid && !wr_req_ready) ? wr_req_wait_q + 1'b1 : '0;
+      wr_wait_q     <= (wr_valid && !wr_ready) ? wr_wait_q + 1'b1 : '0;
+      rsp_wait_q    <= (wr_open_q && !wr_rsp_valid) ? rsp_wait_q + 1'b1 : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Cores
+  // ==========================================================================
+
+  // Every core holds two jobs and answers them in dispatch order with the
+  // ring and slot of the job. One dispatched job can be marked as watched.
+  typedef struct packed {
+    logic                  watched;
+    logic [ALC_RING_W-1:0] ring;
+    logic [ALC_SLOT_W-1:0] slot;
+    logic [ALC_TAG_W-1:0]  tag;
+    alc_status_e           status;
+  } job_t;
+
+  job_t [NUM_CORES-1:0][CoreDepth-1:0] jobs_q;
+  logic [NUM_CORES-1:0][          1:0] held_q;
+  logic [NUM_CORES-1:0][WaitWidth-1:0] core_wait_q;
+  logic [NUM_CORES-1:0]                offered_q;
+  logic                                watching_q;
+  logic                                dispatch;
+  logic                                watch_start;
+
+  assign dispatch    = |(disp_valid & disp_ready);
+  assign watch_start = dispatch && watch_i && !watching_q;
+
+  logic [NUM_CORES-1:0]      core_pop;
+  logic [NUM_CORES-1:0]      core_push;
+  logic [NUM_CORES-1:0][1:0] core_slot;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      disp_ready[core]  = core_take_i[core] && (held_q[core] != 2'(CoreDepth));
+      idle[core]        = (held_q[core] == '0);
+      rec_valid[core]   = (held_q[core] != '0) &&
+                          (offered_q[core] || core_done_i[core] || due(core_wait_q[core]));
+      rec[core]         = '0;
+      rec[core].tag     = jobs_q[core][0].tag;
+      rec[core].status  = jobs_q[core][0].status;
+      rec[core].ring    = jobs_q[core][0].ring;
+      rec[core].slot    = jobs_q[core][0].slot;
+      core_pop[core]    = rec_valid[core] && rec_ready[core];
+      core_push[core]   = disp_valid[core] && disp_ready[core];
+      core_slot[core]   = held_q[core] - 2'(core_pop[core]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_q      <= '0;
+      held_q      <= '0;
+      core_wait_q <= '0;
+      offered_q   <= '0;
+    end else begin
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (core_pop[core]) begin
+          jobs_q[core][0] <= jobs_q[core][1];
+        end
+        if (core_push[core]) begin
+          jobs_q[core][core_slot[core][0]].watched <= watch_start;
+          jobs_q[core][core_slot[core][0]].ring    <= disp_ctx.ring;
+          jobs_q[core][core_slot[core][0]].slot    <= disp_ctx.slot;
+          jobs_q[core][core_slot[core][0]].tag     <= disp_ctx.tag;
+          jobs_q[core][core_slot[core][0]].status  <= core_status_i;
+        end
+        held_q[core]      <= core_slot[core] + 2'(core_push[core]);
+        offered_q[core]   <= rec_valid[core] && !rec_ready[core];
+        core_wait_q[core] <= ((held_q[core] != '0) && !core_pop[core]) ?
+                             core_wait_q[core] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shadow counters
+  // ==========================================================================
+
+  // Passes are counted where the consumer index moves and records where the
+  // completion ring write is answered without error.
+  typedef logic [NUM_RINGS-1:0][NumSlots-1:0][CountWidth-1:0] count_t;
+
+  count_t      open_q;
+  logic [31:0] passed_q;
+  logic [31:0] written_q;
+  logic        pass;
+  logic        written;
+  logic [ALC_RING_W-1:0] pass_ring;
+  logic [ALC_SLOT_W-1:0] pass_slot;
+  alc_record_t record;
+
+  assign pass      = |u_dut.u_fetch.queue_push;
+  assign pass_ring = u_dut.u_fetch.order_head.ring;
+  assign pass_slot = u_dut.u_fetch.order_head.slot;
+  assign written   = wr_rsp_valid && !wr_rsp_err;
+  assign record    = alc_record_t'(wr_beat.data);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q    <= '0;
+      passed_q  <= '0;
+      written_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+        for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+          open_q[ring][slot] <= open_q[ring][slot] +
+              CountWidth'(pass && (pass_ring == ALC_RING_W'(ring)) &&
+                          (pass_slot == ALC_SLOT_W'(slot))) -
+              CountWidth'(written && (record.ring == ALC_RING_W'(ring)) &&
+                          (record.slot == ALC_SLOT_W'(slot)));
+        end
+      end
+      passed_q  <= passed_q + 32'(pass);
+      written_q <= written_q + 32'(written);
+    end
+  end
+
+  assign passed_o  = passed_q;
+  assign written_o = written_q;
+
+  // ==========================================================================
+  // Exactly once
+  // ==========================================================================
+
+  logic open_any;
+  logic empty;
+  logic record_open;
+
+  always_comb begin
+    open_any = 1'b0;
+    for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        open_any = open_any || (open_q[ring][slot] != '0);
+      end
+    end
+    record_open = (int'(record.ring) < NUM_RINGS) && (record.slot < ALC_SLOT_W'(NumSlots)) &&
+                  (open_q[record.ring[0]][record.slot[SlotBits-1:0]] != '0);
+  end
+
+  // nothing left anywhere between the consumer index and the record ring
+  assign empty = (u_dut.u_fetch.queued == '0) && (u_dut.u_valid.state_q == 3'd0) &&
+                 !u_dut.held_valid_q && (u_dut.u_cmpl.u_rec_fifo.count_q == '0) &&
+                 (held_q == '0);
+
+  `ALC_ASSERT(a_fv_pass_slot, !pass || (int'(pass_ring) < NUM_RINGS &&
+                                        pass_slot < ALC_SLOT_W'(NumSlots)))
+  `ALC_ASSERT(a_fv_no_stray_record, !written || record_open)
+  `ALC_ASSERT(a_fv_no_overflow, !pass || (open_q[pass_ring[0]][pass_slot[SlotBits-1:0]] !=
+                                          '1))
+  `ALC_ASSERT(a_fv_none_lost, !empty || !open_any)
+  `ALC_ASSERT(a_fv_count_order, written_q <= passed_q)
+
+  // ==========================================================================
+  // Job bound
+  // ==========================================================================
+
+  // The watched record is followed into the record queue by its position,
+  // which drops by one with every record written ahead of it.
+  logic [AgeWidth-1:0]    age_q;
+  logic                   queued_q;
+  logic [RecordWidth-1:0] position_q;
+  logic                   watch_push;
+  logic                   watch_done_q;
+  logic [ALC_RING_W-1:0]  watch_ring_q;
+  logic [ALC_SLOT_W-1:0]  watch_slot_q;
+
+  always_comb begin
+    watch_push = 1'b0;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (core_pop[core] && jobs_q[core][0].watched) begin
+        watch_push = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watching_q   <= 1'b0;
+      watch_done_q <= 1'b0;
+      queued_q     <= 1'b0;
+      position_q   <= '0;
+      age_q        <= '0;
+    end else begin
+      if (watch_start) begin
+        watching_q   <= 1'b1;
+        age_q        <= '0;
+      end else if (watching_q && (age_q != '1)) begin
+        age_q <= age_q + 1'b1;
+      end
+      if (watch_push) begin
+        queued_q   <= 1'b1;
+        position_q <= RecordWidth'(u_dut.u_cmpl.u_rec_fifo.count_q) - RecordWidth'(written);
+      end else if (queued_q && written) begin
+        if (position_q == '0) begin
+          queued_q     <= 1'b0;
+          watching_q   <= 1'b0;
+          watch_done_q <= 1'b1;
+        end else begin
+          position_q <= position_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign watch_done_o = watch_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_ring_q <= '0;
+      watch_slot_q <= '0;
+    end else if (watch_start) begin
+      watch_ring_q <= disp_ctx.ring;
+      watch_slot_q <= disp_ctx.slot;
+    end
+  end
+
+  `ALC_ASSERT(a_fv_watch_record, !(queued_q && written && position_q == '0) ||
+                                 (record.ring == watch_ring_q &&
+                                  record.slot == watch_slot_q))
+  `ALC_ASSERT(a_fv_job_bound, (BOUND == 0) || !watching_q || (age_q < AgeWidth'(BOUND)))
+
+  // The bound proof may cut the fetch and validation stages loose. Their
+  // outputs then keep only the handshake that the real stages keep.
+  if (BOUND != 0) begin : g_stage_hold
+    logic                  job_stall_q;
+    logic                  rej_stall_q;
+    logic [ALC_RING_W-1:0] job_ring_q;
+    logic [ALC_SLOT_W-1:0] job_slot_q;
+    logic [ ALC_TAG_W-1:0] job_tag_q;
+    alc_record_t           rej_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_stall_q <= 1'b0;
+        rej_stall_q <= 1'b0;
+        job_ring_q  <= '0;
+        job_slot_q  <= '0;
+        job_tag_q   <= '0;
+        rej_q       <= '0;
+      end else begin
+        job_stall_q <= u_dut.job_valid && !u_dut.job_ready;
+        rej_stall_q <= u_dut.rej_valid && !u_dut.rej_ready;
+        job_ring_q  <= u_dut.job.ring;
+        job_slot_q  <= u_dut.job.slot;
+        job_tag_q   <= u_dut.job.tag;
+        rej_q       <= u_dut.rej;
+      end
+    end
+
+    `ALC_ASSUME(m_fv_job_hold, job_stall_q,
+                u_dut.job_valid && (u_dut.job.ring == job_ring_q) &&
+                (u_dut.job.slot == job_slot_q) && (u_dut.job.tag == job_tag_q))
+    `ALC_ASSUME(m_fv_rej_hold, rej_stall_q, u_dut.rej_valid && (u_dut.rej == rej_q))
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  `ALC_FV_COVER(c_fv_record_written, written)
+  `ALC_FV_COVER(c_fv_abort_record, written && (record.status == ALC_ST_ABORTED))
+
+  // a decoded job needs more cycles than the bounded runs reach
+  if (BOUND != 0) begin : g_job_covers
+    `ALC_FV_COVER(c_fv_job_record, written && (record.status == ALC_ST_NOT_CONVERGED))
+    `ALC_FV_COVER(c_fv_watch_done, watch_done_q)
+  end
+
+endmodule
