@@ -45,7 +45,7 @@ The findings of the first review are listed below.
      - Descriptor reads outstanding at abort or halt either moved a reprogrammed ring's index or left passed descriptors without a record.
      - serious
      - The consumer index advances only as data returns in order while the ring runs. Late data is dropped. Abort completion and ring reprogramming wait for zero outstanding reads.
-     - test-ctrl abort and desc_err, test-top abort and desc_err; the exactly-once proof is listed as a known issue until it lands
+     - test-ctrl abort and desc_err, test-top abort and desc_err, and the exactly-once proof of make formal (bounded, depth 22)
    * - DR-5
      - A completion write error still advanced the producer index, so software read a stale record.
      - serious

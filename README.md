@@ -96,6 +96,8 @@ make target that measured it.
 | line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits | bounded, depths 12 to 14 | | `make formal` |
+| proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
+| proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -119,5 +121,5 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
 | WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
-| job-queue proofs | exactly-once completion and the job cycle bound of alc_jobq are not proved yet |
+| job-queue proofs partial | exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records; the job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle; the two-core bound was undecided |
 | repeated branch-metric code | the a-priori normalization appears in both alc_acs and alc_ext |
