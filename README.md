@@ -70,6 +70,7 @@ make lint test elab formal coverage mutants
 | `make perf-top` | throughput and latency at the 16-core build |
 | `make accuracy-probe` | early accuracy probe through the C model |
 | `make synth`, `make pnr` | synthesis of the full build, layout of the two-core build |
+| `make pnr-synth` | the flow's synthesis of the two-core build, for cell counts |
 
 The builds are listed in `rtl/alc_full.f` (16 cores, 2,048 couples),
 `rtl/alc_layout.f` (2 cores, 512 couples) and `rtl/alc_small.f` (4 cores,
@@ -109,7 +110,7 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | item | reason |
 | --- | --- |
 | layout build over its cell budget | 303,471 cells against about 60,000, mostly the SISO (55,524 per slice), the core control with its CRC pass and the descriptor buffers of the job queue; `make pnr` has not been run |
-| setup timing not met | the first estimate after synthesis (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
+| setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
 | DMA proofs bounded only | the alc_dma read and write proofs of `make formal` are bounded at depths 12 to 14, too shallow to reach the 16-read and 8-write limits |
 | watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
