@@ -899,6 +899,7 @@ module tb_ctrl;
       "abort":    test_abort();
       "prio":     test_prio();
       "midreset": test_midreset();
+      "stale":    test_stale();
       default: begin
         check(0, "unknown test");
       end

@@ -131,6 +131,31 @@
     expect_reg(ALC_REG_ID, 32'h414C_4331);
     expect_reg(ALC_REG_CORE_BUSY, 0);
 
+    // enable and disable of every profile, read back
+    for (int profile = 0; profile < 8; profile++) begin
+      wr(prof_reg(profile, ALC_PROF_CTRL), 32'hFFFF_FFFF);
+      for (int other = 0; other < 8; other++) begin
+        expect_reg(prof_reg(other, ALC_PROF_CTRL), (other == profile) ? 1 : 0);
+        expect_reg(prof_reg(other, ALC_PROF_STATUS), (other == profile) ? 3 : 0);
+      end
+      check(prof_enabled == 8'(1 << profile), "profile enable output");
+      wr(prof_reg(profile, ALC_PROF_CTRL), 32'hFFFF_FFFE);
+      expect_reg(prof_reg(profile, ALC_PROF_CTRL), 0);
+      expect_reg(prof_reg(profile, ALC_PROF_STATUS), 0);
+    end
+    for (int profile = 0; profile < 8; profile++) begin
+      wr(prof_reg(profile, ALC_PROF_CTRL), 1);
+    end
+    for (int profile = 0; profile < 8; profile++) begin
+      expect_reg(prof_reg(profile, ALC_PROF_CTRL), 1);
+      expect_reg(prof_reg(profile, ALC_PROF_STATUS), 3);
+    end
+    for (int profile = 0; profile < 8; profile++) begin
+      wr(prof_reg(profile, ALC_PROF_CTRL), 0);
+      expect_reg(prof_reg(profile, ALC_PROF_CTRL), 0);
+      expect_reg(prof_reg(profile, ALC_PROF_STATUS), 0);
+    end
+
     // profile tables lock while enabled
     wr(prof_reg(3, ALC_PROF_CODE), 32'h1234_5678);
     expect_reg(prof_reg(3, ALC_PROF_CODE), 32'h1234_5678);
@@ -139,6 +164,7 @@
     expect_reg(prof_reg(3, ALC_PROF_CODE), 32'h1234_FF78);
     wr(prof_reg(3, 16'h0138), 32'hCAFE_0001);
     wr(prof_reg(3, ALC_PROF_CTRL), 1);
+    expect_reg(prof_reg(3, ALC_PROF_CTRL), 32'h1);
     expect_reg(prof_reg(3, ALC_PROF_STATUS), 32'h3);
     check(prof_enabled == 8'b0000_1000, "profile enable output");
     reg_write(prof_reg(3, ALC_PROF_CODE), 32'h0, resp);
@@ -167,6 +193,7 @@
       end
     join
     expect_reg(prof_reg(3, ALC_PROF_STATUS), 32'h0000_0102);
+    expect_reg(prof_reg(3, ALC_PROF_CTRL), 32'h0);
     check(prof_enabled == 8'b0, "profile still enabled after the disable");
     reg_write(prof_reg(3, ALC_PROF_CODE), 32'h0, resp);
     check(resp == 2'b10, "table write of a referenced profile not refused");
@@ -275,6 +302,7 @@
     profiles[5].crc_len = 33;
     profiles[6].period = 0;
     profiles[7].prologue = 65;
+    profiles[3].mask_period[3] = 32;
     for (int p = 2; p < 8; p++) begin
       load_profile(p, profiles[p]);
       if (p != 2) begin
@@ -287,16 +315,30 @@
     core_delay = 20;
     first_tag = tag_counter;
 
+    // Words 80 and 88 would hold the periods of masks 6 and 7. They are not
+    // reachable over the bus and the RAM has no reset, so valid periods are
+    // planted there to make a missing mask index check visible.
+    for (int p = 0; p < 2; p++) begin
+      u_csr.u_prof.u_prof_ram.g_flops.mem_q[128*p+80] = 32'd5;
+      u_csr.u_prof.u_prof_ram.g_flops.mem_q[128*p+88] = 32'd7;
+    end
+
     // each case with the cause worked out by hand
     desc = base_desc(47, 0);                                  submit(0, desc, 0); hand.push_back('h10);
     desc = base_desc(2049, 1);                                submit(0, desc, 0); hand.push_back('h10);
     desc = base_desc(48, 2);                                  submit(0, desc, 0); hand.push_back('h11);
     desc = base_desc(48, 0); desc.mask = 6;                   submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(48, 0); desc.mask = 7;                   submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(752, 1); desc.mask = 6;                  submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(752, 1); desc.mask = 7;                  submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(48, 0); desc.mask = 5;                   submit(0, desc, 0); hand.push_back('h00);
+    desc = base_desc(48, 3); desc.mask = 3;                   submit(0, desc, 0); hand.push_back('h00);
     desc = base_desc(48, 3); desc.mask = 1;                   submit(0, desc, 0); hand.push_back('h12);
     desc = base_desc(48, 3); desc.mask = 2;                   submit(0, desc, 0); hand.push_back('h12);
     desc = base_desc(48, 3); desc.mask = 0;                   submit(0, desc, 0); hand.push_back('h00);
     desc = base_desc(48, 0); desc.iterations = 0;             submit(0, desc, 0); hand.push_back('h13);
     desc = base_desc(48, 0); desc.iterations = 17;            submit(0, desc, 0); hand.push_back('h13);
+    desc = base_desc(48, 0); desc.iterations = 16;            submit(0, desc, 0); hand.push_back('h00);
     desc = base_desc(48, 0); desc.replicas = 0;               submit(0, desc, 0); hand.push_back('h14);
     desc = base_desc(48, 0); desc.replicas = 5;               submit(0, desc, 0); hand.push_back('h14);
     desc = base_desc(48, 0); desc.llr_width = 3;              submit(0, desc, 0); hand.push_back('h15);
@@ -333,6 +375,10 @@
     desc = base_desc(48, 2); desc.mask = 7;                   submit(0, desc, 0); hand.push_back('h11);
     desc = base_desc(48, 0); desc.mask = 6; desc.iterations = 0;
                                                               submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(48, 0); desc.mask = 7; desc.replicas = 0;
+                                                              submit(0, desc, 0); hand.push_back('h12);
+    desc = base_desc(2049, 0); desc.mask = 6;                 submit(0, desc, 0); hand.push_back('h10);
+    desc = base_desc(48, 2); desc.mask = 6;                   submit(0, desc, 0); hand.push_back('h11);
     desc = base_desc(48, 0); desc.iterations = 0; desc.replicas = 0;
                                                               submit(0, desc, 0); hand.push_back('h13);
     desc = base_desc(48, 0); desc.replicas = 7; desc.llr_width = 0;
@@ -805,4 +851,169 @@
     end
     collect(10);
     check_all_done();
+  endtask
+
+  // ==========================================================================
+  // Disable and abort with descriptor reads in flight
+  // ==========================================================================
+
+  // descriptor read requests, by address and cycle
+  longint unsigned req_log_addr [$];
+  longint unsigned req_log_cycle [$];
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      req_log_addr.push_back(64'(rd_req.addr));
+      req_log_cycle.push_back(cycle);
+    end
+  end
+
+  function automatic bit read_since(int unsigned ring, int unsigned slot, longint unsigned since);
+    longint unsigned addr;
+    addr = RingArea + 64'(ring) * 64'h1_0000 + 64'(slot) * 64;
+    foreach (req_log_addr[index]) begin
+      if (req_log_addr[index] == addr && req_log_cycle[index] > since) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic wait_reads_pending(int unsigned ring);
+    logic [31:0]     status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      rd(ring_reg(ring, ALC_RING_STATUS), status);
+    end while (!status[3] && cycle - start < 2000);
+    check(status[3], $sformatf("ring %0d never had a descriptor read outstanding", ring));
+  endtask
+
+  // tags of the slots from CONS up to PROD, which get no record
+  function automatic void forget_unfetched(int unsigned ring, int unsigned cons);
+    int unsigned slot;
+    slot = cons;
+    while (slot != sw_prod[ring]) begin
+      foreach (sent_ring[tag]) begin
+        if (sent_ring[tag] == ring && sent_slot[tag] == slot && !got_count.exists(tag)) begin
+          exp_status.delete(tag);
+        end
+      end
+      slot = (slot + 1) % ring_size[ring];
+    end
+  endfunction
+
+  task automatic test_stale();
+    logic [31:0]     value;
+    logic [31:0]     cons;
+    logic [31:0]     cons_later;
+    longint unsigned restart;
+    int unsigned     total;
+
+    load_standard_profiles();
+    setup_cring(6);
+    setup_ring(1, 4);
+    core_delay = 30;
+    u_mem.max_latency = 600;
+    total = 0;
+
+    // disable, wait for the reads to return, enable again
+    for (int index = 0; index < 6; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(1, desc, 0);
+      total++;
+    end
+    wr(ring_reg(1, ALC_RING_PROD), sw_prod[1]);
+    wait_reads_pending(1);
+    wr(ring_reg(1, ALC_RING_CTRL), 0);
+    rd(ring_reg(1, ALC_RING_CONS), cons);
+    rd(ring_reg(1, ALC_RING_STATUS), value);
+    check(value[3], "no descriptor read outstanding after the disable");
+    do begin
+      rd(ring_reg(1, ALC_RING_STATUS), value);
+    end while (value[3]);
+    check(value == 0, $sformatf("ring status 0x%0x once disabled and drained", value));
+    expect_reg(ring_reg(1, ALC_RING_CONS), cons);
+    wait_cycles(200);
+    drain_records();
+    check(records_total == cons, $sformatf("%0d records for %0d passed descriptors",
+                                           records_total, cons));
+    restart = cycle;
+    wr(ring_reg(1, ALC_RING_CTRL), 1);
+    collect(total);
+    check_all_done();
+    for (int slot = int'(cons); slot < 6; slot++) begin
+      check(read_since(1, slot, restart),
+            $sformatf("slot %0d not read again after the ring was enabled", slot));
+    end
+
+    // disable and enable at once, the reads in flight are still dropped
+    for (int index = 0; index < 6; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(1, desc, 0);
+      total++;
+    end
+    wr(ring_reg(1, ALC_RING_PROD), sw_prod[1]);
+    wait_reads_pending(1);
+    wr(ring_reg(1, ALC_RING_CTRL), 0);
+    restart = cycle;
+    wr(ring_reg(1, ALC_RING_CTRL), 1);
+    rd(ring_reg(1, ALC_RING_CONS), cons);
+    rd(ring_reg(1, ALC_RING_STATUS), value);
+    check(value[3], "no descriptor read outstanding after the enable");
+    collect(total);
+    check_all_done();
+    for (int slot = int'(cons); slot != int'(sw_prod[1]); slot = (slot + 1) % 16) begin
+      check(read_since(1, slot, restart),
+            $sformatf("slot %0d kept from a read issued before the disable", slot));
+    end
+    expect_reg(ring_reg(1, ALC_RING_CONS), sw_prod[1]);
+
+    // abort with reads in flight, then wind PROD back and start again
+    core_delay = 1500;
+    for (int index = 0; index < 10; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(1, desc, 0);
+      alt_status[tag_counter - 1] = 'h24;
+      total++;
+    end
+    wr(ring_reg(1, ALC_RING_PROD), sw_prod[1]);
+    wait_reads_pending(1);
+    wr(ALC_REG_IRQ_STATUS, 32'hFF);
+    wr(ring_reg(1, ALC_RING_CTRL), 32'h3);
+    rd(ring_reg(1, ALC_RING_CONS), cons);
+    rd(ring_reg(1, ALC_RING_STATUS), value);
+    check(value[3], "no descriptor read outstanding after the abort");
+    do begin
+      rd(ALC_REG_IRQ_STATUS, value);
+    end while (!value[5]);
+    expect_reg(ring_reg(1, ALC_RING_CTRL), 0);
+    expect_reg(ring_reg(1, ALC_RING_STATUS), 0);
+    rd(ring_reg(1, ALC_RING_CONS), cons_later);
+    check(cons_later == cons, $sformatf("CONS moved from %0d to %0d after the abort", cons,
+                                        cons_later));
+    forget_unfetched(1, cons);
+    total = exp_status.size();
+    collect(total);
+    check_all_done();
+    wait_cycles(3000);
+    drain_records();
+    check(records_total == total, "records after the abort completed");
+
+    u_mem.max_latency = 40;
+    core_delay = 30;
+    sw_prod[1] = cons;
+    wr(ring_reg(1, ALC_RING_PROD), cons);
+    wr(ring_reg(1, ALC_RING_CTRL), 1);
+    for (int index = 0; index < 5; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(1, desc);
+      total++;
+    end
+    collect(total);
+    check_all_done();
+    expect_reg(ring_reg(1, ALC_RING_CONS), sw_prod[1]);
+    expect_reg(ring_reg(1, ALC_RING_STATUS), 1);
   endtask

@@ -195,6 +195,13 @@ module tb_derm;
   // One job
   // ==========================================================================
 
+  // A hung job leaves the block in an unknown state, so the run stops here.
+  task automatic hung(input string name, input string what);
+    $display("ERROR: %s hung, %s within %0d cycles", name, what, CaseCycles);
+    $display("FAIL tb_derm: %s hung", name);
+    $fatal(1);
+  endtask
+
   task automatic run_case(input int n, input int width, input int period,
                           input int unsigned patterns[6], input int reps, input int scale,
                           input int value_mode, input int inject_err, input string name,
@@ -275,8 +282,12 @@ module tb_derm;
     @(posedge clk);
     load_ctx   <= ctx;
     load_valid <= 1'b1;
+    start = cycle;
     @(posedge clk);
-    while (!load_ready) @(posedge clk);
+    while (!load_ready && cycle - start < CaseCycles) @(posedge clk);
+    if (!load_ready) begin
+      hung(name, "never took the job");
+    end
     load_valid <= 1'b0;
     start = cycle;
 
@@ -305,8 +316,7 @@ module tb_derm;
     while (!load_done && cycle - start < CaseCycles) @(posedge clk);
     abort <= 1'b0;
     if (!load_done) begin
-      $display("ERROR: %s hung", name);
-      errors++;
+      hung(name, "never finished");
     end else if (abort_after != 0) begin
       if (load_status != ALC_ST_ABORTED) begin
         $display("ERROR: %s status %s", name, load_status.name());
@@ -473,10 +483,10 @@ module tb_derm;
 
     if (errors == 0) begin
       $display("PASS tb_derm");
-    end else begin
-      $display("FAIL tb_derm: %0d errors", errors);
+      $finish;
     end
-    $finish(errors != 0);
+    $display("FAIL tb_derm: %0d errors", errors);
+    $fatal(1);
   end
 
 endmodule

@@ -388,6 +388,13 @@ module tb_encout;
   // One job
   // ==========================================================================
 
+  // A hung job leaves the block in an unknown state, so the run stops here.
+  task automatic hung(input string name, input string what);
+    $display("ERROR: %s hung, %s within %0d cycles", name, what, CaseCycles);
+    $display("FAIL tb_encout: %s hung", name);
+    $fatal(1);
+  endtask
+
   task automatic run_case(input int n, input int p0, input int p1, input int p2, input int p3,
                           input int mask, input int reenc, input int crc_len, input int flips,
                           input int last_dec2, input int write_err, input alc_status_e status,
@@ -539,7 +546,10 @@ module tb_encout;
     drain_last_dec2  <= (last_dec2 != 0);
     drain_valid      <= 1'b1;
     @(posedge clk);
-    while (!drain_ready) @(posedge clk);
+    while (!drain_ready && cycle - start < CaseCycles) @(posedge clk);
+    if (!drain_ready) begin
+      hung(name, "never took the drain");
+    end
     if (reset_after != 0) begin
       drain_valid <= 1'b0;
       repeat (reset_after) @(posedge clk);
@@ -585,8 +595,7 @@ module tb_encout;
     while (!(rec_valid && rec_ready) && cycle - start < CaseCycles) @(posedge clk);
     drained_at_record = (granted.size() == 0) && (rsp_delay.size() == 0);
     if (!(rec_valid && rec_ready)) begin
-      $display("ERROR: %s hung", name);
-      errors++;
+      hung(name, "gave no record");
     end else if (killed) begin
       if (rec.status != kill || rec.tag != ctx.tag || rec.ring != ctx.ring ||
           rec.slot != ctx.slot) begin
@@ -671,6 +680,9 @@ module tb_encout;
       end
     end
     while (!drain_done && cycle - start < CaseCycles) @(posedge clk);
+    if (!drain_done) begin
+      hung(name, "never freed the half");
+    end
     abort <= 1'b0;
     if (granted.size() != 0 || rsp_delay.size() != 0) begin
       $display("ERROR: %s record before every write response", name);
@@ -764,10 +776,10 @@ module tb_encout;
 
     if (errors == 0) begin
       $display("PASS tb_encout");
-    end else begin
-      $display("FAIL tb_encout: %0d errors", errors);
+      $finish;
     end
-    $finish(errors != 0);
+    $display("FAIL tb_encout: %0d errors", errors);
+    $fatal(1);
   end
 
 endmodule
