@@ -21,13 +21,15 @@ module alc_rr_arb #(
 
   // first requester at or after the pointer
   always_comb begin
-    logic found;
+    logic                found;
+    logic [IdxWidth:0]   sum;
     logic [IdxWidth-1:0] cand;
     found       = 1'b0;
     grant_o     = '0;
     grant_idx_o = '0;
     for (int unsigned offset = 0; offset < NUM; offset++) begin
-      cand = IdxWidth'((int'(next_q) + offset) % NUM);
+      sum  = {1'b0, next_q} + (IdxWidth + 1)'(offset);
+      cand = (sum >= (IdxWidth + 1)'(NUM)) ? IdxWidth'(sum - (IdxWidth + 1)'(NUM)) : IdxWidth'(sum);
       if (!found && req_i[cand]) begin
         found             = 1'b1;
         grant_o[cand]     = 1'b1;
