@@ -484,9 +484,10 @@ module tb_derm;
     if (errors == 0) begin
       $display("PASS tb_derm");
       $finish;
+    end else begin
+      $display("FAIL tb_derm: %0d errors", errors);
+      $fatal(1);
     end
-    $display("FAIL tb_derm: %0d errors", errors);
-    $fatal(1);
   end
 
 endmodule

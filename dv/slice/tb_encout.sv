@@ -777,9 +777,10 @@ module tb_encout;
     if (errors == 0) begin
       $display("PASS tb_encout");
       $finish;
+    end else begin
+      $display("FAIL tb_encout: %0d errors", errors);
+      $fatal(1);
     end
-    $display("FAIL tb_encout: %0d errors", errors);
-    $fatal(1);
   end
 
 endmodule
