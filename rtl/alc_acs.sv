@@ -41,38 +41,14 @@ module alc_acs
   logic [NumInputs-1:0][NumInputs-1:0][SumWidth-1:0] chan_q;
 
   always_comb begin
-    gamma_t prior     [NumInputs];
-    gamma_t prior_max;
-    gamma_t shifted;
-    sum_t   sys;
-    sum_t   par;
+    alc_sys_vec_t sys;
+    sum_t         par;
 
-    prior[0]  = '0;
-    prior[1]  = -gamma_t'(step_i.la);
-    prior[2]  = -gamma_t'(step_i.lb);
-    prior[3]  = -gamma_t'(step_i.lc);
-
-    prior_max = prior[0];
-    for (int z = 1; z < NumInputs; z++) begin
-      if (prior[z] > prior_max) begin
-        prior_max = prior[z];
-      end
-    end
-
-    for (int z = 0; z < NumInputs; z++) begin
-      shifted  = prior[z] - prior_max;
-      apr_d[z] = (shifted < gamma_t'(ALC_APR_CLIP)) ? gamma_t'(ALC_APR_CLIP) : shifted;
-    end
+    apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
+    sys   = alc_sys_terms(step_i.a, step_i.b);
 
     // index z = 2A + B, parity index 2Y + W
     for (int z = 0; z < NumInputs; z++) begin
-      sys = '0;
-      if (z[1]) begin
-        sys = sys - sum_t'(step_i.a);
-      end
-      if (z[0]) begin
-        sys = sys - sum_t'(step_i.b);
-      end
       for (int p = 0; p < NumInputs; p++) begin
         par = '0;
         if (p[1]) begin
@@ -81,7 +57,7 @@ module alc_acs
         if (p[0]) begin
           par = par - sum_t'(step_i.w);
         end
-        chan_d[z][p] = sys + par;
+        chan_d[z][p] = sum_t'(sys[z]) + par;
       end
     end
   end

@@ -62,36 +62,8 @@ module alc_ext
   logic           [     NumInputs-1:0][    SumWidth-1:0] sys_d;
 
   always_comb begin
-    apr_t prior     [NumInputs];
-    apr_t prior_max;
-    apr_t shifted;
-    sum_t sys;
-
-    prior[0]  = '0;
-    prior[1]  = -apr_t'(step_i.la);
-    prior[2]  = -apr_t'(step_i.lb);
-    prior[3]  = -apr_t'(step_i.lc);
-    prior_max = prior[0];
-    for (int z = 1; z < NumInputs; z++) begin
-      if (prior[z] > prior_max) begin
-        prior_max = prior[z];
-      end
-    end
-    for (int z = 0; z < NumInputs; z++) begin
-      shifted  = prior[z] - prior_max;
-      apr_d[z] = (shifted < apr_t'(ALC_APR_CLIP)) ? apr_t'(ALC_APR_CLIP) : shifted;
-    end
-
-    for (int z = 0; z < NumInputs; z++) begin
-      sys = '0;
-      if (z[1]) begin
-        sys = sys - sum_t'(step_i.a);
-      end
-      if (z[0]) begin
-        sys = sys - sum_t'(step_i.b);
-      end
-      sys_d[z] = sys;
-    end
+    apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
+    sys_d = alc_sys_terms(step_i.a, step_i.b);
   end
 
   always_ff @(posedge clk_i) begin

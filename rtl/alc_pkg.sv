@@ -428,6 +428,51 @@ package alc_pkg;
   // Helpers
   // ==========================================================================
 
+  typedef logic [3:0][ALC_APR_W-1:0]             alc_apr_vec_t;
+  typedef logic [3:0][ALC_CHAN_W+1:0]            alc_sys_vec_t;
+
+  // a-priori vector, normalized to a largest entry of 0 and clipped
+  function automatic alc_apr_vec_t alc_apr_vector(input alc_llr_t la,
+                                                  input alc_llr_t lb,
+                                                  input alc_llr_t lc);
+    alc_apr_t prior[4];
+    alc_apr_t prior_max;
+    alc_apr_t shifted;
+    alc_apr_vec_t apr;
+    prior[0]  = '0;
+    prior[1]  = -alc_apr_t'(la);
+    prior[2]  = -alc_apr_t'(lb);
+    prior[3]  = -alc_apr_t'(lc);
+    prior_max = prior[0];
+    for (int z = 1; z < 4; z++) begin
+      if (prior[z] > prior_max) begin
+        prior_max = prior[z];
+      end
+    end
+    for (int z = 0; z < 4; z++) begin
+      shifted = prior[z] - prior_max;
+      apr[z]  = (shifted < alc_apr_t'(ALC_APR_CLIP)) ? alc_apr_t'(ALC_APR_CLIP) : shifted;
+    end
+    return apr;
+  endfunction
+
+  // systematic branch term of each input z = 2A + B
+  function automatic alc_sys_vec_t alc_sys_terms(input alc_chan_t a, input alc_chan_t b);
+    logic signed [ALC_CHAN_W+1:0] sys;
+    alc_sys_vec_t terms;
+    for (int z = 0; z < 4; z++) begin
+      sys = '0;
+      if (z[1]) begin
+        sys = sys - (ALC_CHAN_W + 2)'(a);
+      end
+      if (z[0]) begin
+        sys = sys - (ALC_CHAN_W + 2)'(b);
+      end
+      terms[z] = sys;
+    end
+    return terms;
+  endfunction
+
   // next state of the constituent encoder (decoder.rst, trellis)
   function automatic logic [2:0] alc_next_state(input logic [2:0] state,
                                                 input logic [1:0] couple,
