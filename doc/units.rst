@@ -63,10 +63,12 @@ the AXI ID. Each client has one read port and one write port.
      - in
      - data, last beat of the burst, error (response other than OKAY)
 
-Beats return to a client in its own request order. A client that holds
-rd_ready_o low stalls only itself. Each client may have at most eight read
-bursts in flight (parameter CLIENT_SLOTS of alc_dma), so a stalled client
-holds at most half of the reorder buffer.
+Beats return to a client in its own request order. A single client that
+keeps rd_ready_o high receives one beat per clock. A client that holds
+rd_ready_o low stalls only itself. Each client may have at most 16 read
+bursts in flight (parameter CLIENT_SLOTS of alc_dma). The reorder buffer
+holds MAX_READS + CLIENT_SLOTS bursts (32), so a stalled client holds at
+most half of it and the other clients keep all 16 outstanding reads.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
@@ -92,9 +94,11 @@ holds at most half of the reorder buffer.
 
 A client raises wr_req_valid_o only when every beat of that burst is ready in
 its own buffer, and once its first beat has been accepted it presents the
-rest without a gap. A client therefore never holds a shared resource while it
-waits for data, which keeps 16 cores from deadlocking on the eight write
-slots.
+rest without a gap. The first beat may come any number of cycles after the
+request is accepted. alc_dma parks one accepted request per client and
+issues its AW only when the first beat is offered, so a late first beat
+delays only its own client. A parked request holds no write slot, which
+keeps 16 cores from deadlocking on the eight write slots.
 
 3. alc_csr and alc_jobq
 =======================

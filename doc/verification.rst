@@ -53,7 +53,8 @@ test-model         alc_model_test, float_check.py, alc_dpi_tb           C model,
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
                    abort, large
-test-dma           tb_dma random (three seeds), throughput, stall       5 and 17 clients
+test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
+                   late_write
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
                    descerr, abort, prio, midreset
 test-slice         tb_derm, tb_encout                                   Verilator
@@ -107,6 +108,8 @@ FIFO and arbiter                          formal fifo and rr_arb, every test
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency
+One read client at one beat per clock     tb_dma throughput
+Late first write beat delays only itself  tb_dma late_write
 Accuracy against floating point           accuracy
 ========================================  =============================================
 

@@ -9,7 +9,9 @@ module alc_dma
 #(
   parameter int unsigned NUM_CLIENTS  = ALC_NUM_CLIENTS,
   parameter int unsigned ADDR_WIDTH   = 40,
-  parameter int unsigned CLIENT_SLOTS = 8
+  parameter int unsigned MAX_READS    = ALC_MAX_RD_OUT,
+  parameter int unsigned MAX_WRITES   = ALC_MAX_WR_OUT,
+  parameter int unsigned CLIENT_SLOTS = 16
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -71,6 +73,7 @@ module alc_dma
   alc_dma_rd #(
     .NUM_CLIENTS (NUM_CLIENTS),
     .ADDR_WIDTH  (ADDR_WIDTH),
+    .MAX_READS   (MAX_READS),
     .CLIENT_SLOTS(CLIENT_SLOTS)
   ) u_rd (
     .clk_i          (clk_i),
@@ -100,7 +103,8 @@ module alc_dma
 
   alc_dma_wr #(
     .NUM_CLIENTS(NUM_CLIENTS),
-    .ADDR_WIDTH (ADDR_WIDTH)
+    .ADDR_WIDTH (ADDR_WIDTH),
+    .MAX_WRITES (MAX_WRITES)
   ) u_wr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

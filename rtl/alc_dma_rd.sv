@@ -9,8 +9,9 @@ module alc_dma_rd
 #(
   parameter  int unsigned NUM_CLIENTS  = ALC_NUM_CLIENTS,
   parameter  int unsigned ADDR_WIDTH   = 40,
-  parameter  int unsigned CLIENT_SLOTS = 8,
-  localparam int unsigned ClientWidth = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
+  parameter  int unsigned MAX_READS    = ALC_MAX_RD_OUT,
+  parameter  int unsigned CLIENT_SLOTS = 16,
+  localparam int unsigned ClientWidth  = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -43,21 +44,18 @@ module alc_dma_rd
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned NumSlots         = ALC_MAX_RD_OUT;
+  // A stalled client keeps at most CLIENT_SLOTS slots, so the others still
+  // have MAX_READS slots and the full AXI read limit.
+  localparam int unsigned NumSlots         = MAX_READS + CLIENT_SLOTS;
   localparam int unsigned SlotWidth        = $clog2(NumSlots);
   localparam int unsigned BeatWidth        = ALC_LEN_W;
-  localparam int unsigned CountWidth       = BeatWidth + 1;
   localparam int unsigned QueueWidth       = $clog2(CLIENT_SLOTS);
   localparam int unsigned QueuePtrWidth    = QueueWidth + 1;
-  localparam int unsigned OutstandingWidth = $clog2(NumSlots + 1);
+  localparam int unsigned ReadyWidth       = $clog2(CLIENT_SLOTS * ALC_MAX_BEATS + 1);
+  localparam int unsigned OutstandingWidth = $clog2(MAX_READS + 1);
   localparam int unsigned BufferDepth      = NumSlots * ALC_MAX_BEATS;
   localparam int unsigned BufferWidth      = ALC_DATA_W + 1;
   localparam int unsigned ArWidth          = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
-
-  // One output register per client, so a client takes at most one beat
-  // every two cycles and the buffer port serves other clients in between.
-  localparam int unsigned OutDepth         = 1;
-  localparam int unsigned OutCountWidth    = $clog2(OutDepth + 1);
 
   localparam logic [2:0] AxiSize16    = 3'd4;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -66,7 +64,9 @@ module alc_dma_rd
   localparam logic [1:0] AxiRespOkay  = 2'b00;
 
   typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [QueuePtrWidth-1:0] queue_ptr_t;
+  typedef logic [ReadyWidth-1:0] ready_t;
 
   typedef struct packed {
     logic [ALC_ID_W-1:0]   id;
@@ -74,23 +74,28 @@ module alc_dma_rd
     logic [ALC_LEN_W-1:0]  len;
   } ar_entry_t;
 
+  typedef struct packed {
+    slot_t slot;
+    beat_t len;
+  } queue_entry_t;
+
   // ==========================================================================
   // State
   // ==========================================================================
 
-  // slot table
   logic         [        NumSlots-1:0]                   slot_busy_q;
   logic         [        NumSlots-1:0]                   slot_busy_d;
-  logic         [        NumSlots-1:0][   BeatWidth-1:0] slot_len_q;
-  logic         [        NumSlots-1:0][  CountWidth-1:0] slot_rcv_q;
-  logic         [        NumSlots-1:0][   BeatWidth-1:0] slot_iss_q;
 
-  // per-client slot queues in request order
-  slot_t        [     NUM_CLIENTS-1:0][CLIENT_SLOTS-1:0] queue_q;
+  // per-client bursts in request order
+  queue_entry_t [     NUM_CLIENTS-1:0][CLIENT_SLOTS-1:0] queue_q;
   queue_ptr_t   [     NUM_CLIENTS-1:0]                   alloc_ptr_q;
   queue_ptr_t   [     NUM_CLIENTS-1:0]                   rx_ptr_q;
+  queue_ptr_t   [     NUM_CLIENTS-1:0]                   fetch_ptr_q;
   queue_ptr_t   [     NUM_CLIENTS-1:0]                   dlv_ptr_q;
-  logic         [     NUM_CLIENTS-1:0][   BeatWidth-1:0] rx_beat_q;
+  beat_t        [     NUM_CLIENTS-1:0]                   rx_beat_q;
+  beat_t        [     NUM_CLIENTS-1:0]                   fetch_beat_q;
+  beat_t        [     NUM_CLIENTS-1:0]                   dlv_beat_q;
+  ready_t       [     NUM_CLIENTS-1:0]                   ready_q;
 
   logic         [OutstandingWidth-1:0]                   outstanding_q;
 
@@ -139,8 +144,9 @@ module alc_dma_rd
     end
   end
 
-  assign req_take       = req_any && slot_free_any && ar_push_ready;
-  assign req_sel        = rd_req_i[req_client];
+  assign req_take = req_any && slot_free_any && ar_push_ready &&
+                    (outstanding_q != OutstandingWidth'(MAX_READS));
+  assign req_sel = rd_req_i[req_client];
   assign rd_req_ready_o = req_take ? req_grant : '0;
 
   // ==========================================================================
@@ -185,16 +191,16 @@ module alc_dma_rd
   // R channel into the reorder buffer
   // ==========================================================================
 
-  logic                    rready_q;
-  logic                    r_valid_q;
-  logic  [   ALC_ID_W-1:0] r_id_q;
-  logic  [ ALC_DATA_W-1:0] r_data_q;
-  logic                    r_err_q;
-  logic                    r_last_q;
-  logic  [ClientWidth-1:0] r_client;
-  slot_t                   r_slot;
-  logic  [  BeatWidth-1:0] r_beat;
-  logic                    r_end;
+  logic                           rready_q;
+  logic                           r_valid_q;
+  logic         [ ALC_ID_W-1:0]   r_id_q;
+  logic         [ALC_DATA_W-1:0]  r_data_q;
+  logic                           r_err_q;
+  logic                           r_last_q;
+  logic         [ClientWidth-1:0] r_client;
+  queue_entry_t                   r_entry;
+  beat_t                          r_beat;
+  logic                           r_end;
 
   assign m_axi_rready_o = rready_q;
 
@@ -218,72 +224,85 @@ module alc_dma_rd
   end
 
   assign r_client = r_id_q[ClientWidth-1:0];
-  assign r_slot   = queue_q[r_client][rx_ptr_q[r_client][QueueWidth-1:0]];
+  assign r_entry  = queue_q[r_client][rx_ptr_q[r_client][QueueWidth-1:0]];
   assign r_beat   = rx_beat_q[r_client];
-  assign r_end    = (r_beat == slot_len_q[r_slot]);
+  assign r_end    = (r_beat == r_entry.len);
 
   // ==========================================================================
-  // Delivery arbitration
+  // Fetch arbitration
   // ==========================================================================
 
-  logic  [NUM_CLIENTS-1:0]                    dlv_eligible;
-  slot_t [NUM_CLIENTS-1:0]                    dlv_head;
-  logic  [NUM_CLIENTS-1:0][OutCountWidth-1:0] out_count;
-  logic  [NUM_CLIENTS-1:0]                    out_pop;
-  logic  [ClientWidth-1:0]                    dlv_client;
-  logic                                       dlv_any;
-  slot_t                                      dlv_slot;
-  logic                                       dlv_end;
+  // The buffer output holds its data while no read is issued, and serves
+  // as a fetch stage shared by all clients. A beat is committed to a client
+  // only when it moves into that client's output register. A held beat is
+  // dropped when another client fetches, and its client reads it again
+  // later, so a stalled client never blocks the buffer port.
+  logic         [NUM_CLIENTS-1:0] out_valid_q;
+  alc_rd_beat_t [NUM_CLIENTS-1:0] out_beat_q;
+  logic         [NUM_CLIENTS-1:0] out_pop;
+  logic         [NUM_CLIENTS-1:0] out_free;
 
-  logic                                       pipe_valid_q;
-  logic  [ClientWidth-1:0]                    pipe_client_q;
-  logic                                       pipe_last_q;
+  logic         [NUM_CLIENTS-1:0] fetch_eligible;
+  logic         [ClientWidth-1:0] fetch_client;
+  logic                           fetch_any;
+  queue_entry_t                   fetch_entry;
+  beat_t                          fetch_beat;
+  logic                           fetch_end;
 
-  // A beat is issued only if the client's output FIFO can take it when it
-  // leaves the RAM a cycle later, counting the beat already in flight.
+  logic                           pipe_valid_q;
+  logic         [ClientWidth-1:0] pipe_client_q;
+  slot_t                          pipe_slot_q;
+  logic                           pipe_last_q;
+  logic                           pipe_push;
+  logic                           pipe_drop;
+
+  assign out_pop  = out_valid_q & rd_ready_i;
+  assign out_free = ~out_valid_q | rd_ready_i;
+
+  // Each client's bursts arrive in request order, so a beat is waiting for
+  // it exactly when its count of arrived beats is not zero.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      logic                   queued;
-      logic                   arrived;
-      logic                   landing;
-      logic [OutCountWidth:0] occupancy;
-      dlv_head[c] = queue_q[c][dlv_ptr_q[c][QueueWidth-1:0]];
-      queued = (dlv_ptr_q[c] != alloc_ptr_q[c]);
-      arrived = ({1'b0, slot_iss_q[dlv_head[c]]} < slot_rcv_q[dlv_head[c]]);
-      landing = pipe_valid_q && (pipe_client_q == ClientWidth'(c));
-      out_pop[c] = rd_valid_o[c] && rd_ready_i[c];
-      occupancy       = {1'b0, out_count[c]} + (OutCountWidth + 1)'(landing) -
-                        (OutCountWidth + 1)'(out_pop[c]);
-      dlv_eligible[c] = queued && arrived && (occupancy < (OutCountWidth + 1)'(OutDepth));
+      fetch_eligible[c] = (ready_q[c] != '0) && out_free[c];
     end
   end
 
   alc_rr_arb #(
     .NUM(NUM_CLIENTS)
-  ) u_dlv_arb (
+  ) u_fetch_arb (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .req_i        (dlv_eligible),
+    .req_i        (fetch_eligible),
     .advance_i    (1'b1),
     // verilator lint_off PINCONNECTEMPTY
     .grant_o      (),
     // verilator lint_on PINCONNECTEMPTY
-    .grant_idx_o  (dlv_client),
-    .grant_valid_o(dlv_any)
+    .grant_idx_o  (fetch_client),
+    .grant_valid_o(fetch_any)
   );
 
-  assign dlv_slot = dlv_head[dlv_client];
-  assign dlv_end  = (slot_iss_q[dlv_slot] == slot_len_q[dlv_slot]);
+  assign fetch_entry = queue_q[fetch_client][fetch_ptr_q[fetch_client][QueueWidth-1:0]];
+  assign fetch_beat  = fetch_beat_q[fetch_client];
+  assign fetch_end   = (fetch_beat == fetch_entry.len);
+
+  assign pipe_push = pipe_valid_q && out_free[pipe_client_q];
+  assign pipe_drop = pipe_valid_q && !pipe_push && fetch_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_valid_q  <= 1'b0;
       pipe_client_q <= '0;
+      pipe_slot_q   <= '0;
       pipe_last_q   <= 1'b0;
     end else begin
-      pipe_valid_q  <= dlv_any;
-      pipe_client_q <= dlv_client;
-      pipe_last_q   <= dlv_end;
+      if (fetch_any) begin
+        pipe_valid_q  <= 1'b1;
+        pipe_client_q <= fetch_client;
+        pipe_slot_q   <= fetch_entry.slot;
+        pipe_last_q   <= fetch_end;
+      end else if (pipe_push) begin
+        pipe_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -299,16 +318,16 @@ module alc_dma_rd
   ) u_buffer (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (dlv_any),
-    .raddr_i({dlv_slot, slot_iss_q[dlv_slot]}),
+    .re_i   (fetch_any),
+    .raddr_i({fetch_entry.slot, fetch_beat}),
     .rdata_o(buf_rdata),
     .we_i   (r_valid_q),
-    .waddr_i({r_slot, r_beat}),
+    .waddr_i({r_entry.slot, r_beat}),
     .wdata_i({r_data_q, r_err_q})
   );
 
   // ==========================================================================
-  // Client output FIFOs
+  // Client output registers
   // ==========================================================================
 
   alc_rd_beat_t pipe_beat;
@@ -317,32 +336,33 @@ module alc_dma_rd
   assign pipe_beat.last = pipe_last_q;
   assign pipe_beat.err  = buf_rdata[0];
 
-  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_out
-    logic push;
-    logic push_ready;
-
-    assign push = pipe_valid_q && (pipe_client_q == ClientWidth'(c));
-
-    alc_fifo #(
-      .WIDTH($bits(alc_rd_beat_t)),
-      .DEPTH(OutDepth)
-    ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push),
-      .in_ready_o (push_ready),
-      .in_data_i  (pipe_beat),
-      .out_valid_o(rd_valid_o[c]),
-      .out_ready_i(rd_ready_i[c]),
-      .out_data_o (rd_beat_o[c]),
-      .count_o    (out_count[c])
-    );
-
-    `ALC_ASSERT_IMPLY(a_out_push_room, push, push_ready)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (pipe_push && pipe_client_q == ClientWidth'(c)) begin
+          out_valid_q[c] <= 1'b1;
+        end else if (out_pop[c]) begin
+          out_valid_q[c] <= 1'b0;
+        end
+      end
+    end
   end
 
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      if (pipe_push && pipe_client_q == ClientWidth'(c)) begin
+        out_beat_q[c] <= pipe_beat;
+      end
+    end
+  end
+
+  assign rd_valid_o = out_valid_q;
+  assign rd_beat_o  = out_beat_q;
+
   // ==========================================================================
-  // Slot table and queue pointers
+  // Slot table, queues and counters
   // ==========================================================================
 
   always_comb begin
@@ -350,38 +370,38 @@ module alc_dma_rd
     if (req_take) begin
       slot_busy_d[slot_free_idx] = 1'b1;
     end
-    if (dlv_any && dlv_end) begin
-      slot_busy_d[dlv_slot] = 1'b0;
+    if (pipe_push && pipe_last_q) begin
+      slot_busy_d[pipe_slot_q] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_busy_q   <= '0;
-      slot_len_q    <= '0;
-      slot_rcv_q    <= '0;
-      slot_iss_q    <= '0;
       queue_q       <= '0;
       alloc_ptr_q   <= '0;
       rx_ptr_q      <= '0;
+      fetch_ptr_q   <= '0;
       dlv_ptr_q     <= '0;
       rx_beat_q     <= '0;
+      fetch_beat_q  <= '0;
+      dlv_beat_q    <= '0;
+      ready_q       <= '0;
       outstanding_q <= '0;
     end else begin
       slot_busy_q <= slot_busy_d;
 
       // allocation
       if (req_take) begin
-        slot_len_q[slot_free_idx] <= req_sel.len;
-        slot_rcv_q[slot_free_idx] <= '0;
-        slot_iss_q[slot_free_idx] <= '0;
-        queue_q[req_client][alloc_ptr_q[req_client][QueueWidth-1:0]] <= slot_free_idx;
+        queue_q[req_client][alloc_ptr_q[req_client][QueueWidth-1:0]] <= '{
+            slot: slot_free_idx,
+            len: req_sel.len
+        };
         alloc_ptr_q[req_client] <= alloc_ptr_q[req_client] + 1'b1;
       end
 
       // arrival
       if (r_valid_q) begin
-        slot_rcv_q[r_slot] <= slot_rcv_q[r_slot] + 1'b1;
         if (r_end) begin
           rx_beat_q[r_client] <= '0;
           rx_ptr_q[r_client]  <= rx_ptr_q[r_client] + 1'b1;
@@ -390,12 +410,35 @@ module alc_dma_rd
         end
       end
 
-      // delivery
-      if (dlv_any) begin
-        slot_iss_q[dlv_slot] <= slot_iss_q[dlv_slot] + 1'b1;
-        if (dlv_end) begin
-          dlv_ptr_q[dlv_client] <= dlv_ptr_q[dlv_client] + 1'b1;
+      // fetch, or back to the committed position after a drop
+      if (fetch_any) begin
+        if (fetch_end) begin
+          fetch_beat_q[fetch_client] <= '0;
+          fetch_ptr_q[fetch_client]  <= fetch_ptr_q[fetch_client] + 1'b1;
+        end else begin
+          fetch_beat_q[fetch_client] <= fetch_beat + 1'b1;
         end
+      end
+      if (pipe_drop) begin
+        fetch_beat_q[pipe_client_q] <= dlv_beat_q[pipe_client_q];
+        fetch_ptr_q[pipe_client_q]  <= dlv_ptr_q[pipe_client_q];
+      end
+
+      // commit
+      if (pipe_push) begin
+        if (pipe_last_q) begin
+          dlv_beat_q[pipe_client_q] <= '0;
+          dlv_ptr_q[pipe_client_q]  <= dlv_ptr_q[pipe_client_q] + 1'b1;
+        end else begin
+          dlv_beat_q[pipe_client_q] <= dlv_beat_q[pipe_client_q] + 1'b1;
+        end
+      end
+
+      // arrived beats not yet fetched
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        ready_q[c] <= ready_q[c] + ReadyWidth'(r_valid_q && r_client == ClientWidth'(c)) +
+                      ReadyWidth'(pipe_drop && pipe_client_q == ClientWidth'(c)) -
+                      ReadyWidth'(fetch_any && fetch_client == ClientWidth'(c));
       end
 
       outstanding_q <= outstanding_q + OutstandingWidth'(req_take) -
@@ -407,9 +450,9 @@ module alc_dma_rd
   // Assertions
   // ==========================================================================
 
-  if (CLIENT_SLOTS < 2 || CLIENT_SLOTS > NumSlots || (1 << QueueWidth) != CLIENT_SLOTS)
+  if (CLIENT_SLOTS < 2 || CLIENT_SLOTS > MAX_READS || (1 << QueueWidth) != CLIENT_SLOTS)
   begin : g_bad_client_slots
-    $error("CLIENT_SLOTS must be a power of two from 2 to %0d", NumSlots);
+    $error("CLIENT_SLOTS must be a power of two from 2 to MAX_READS (%0d)", MAX_READS);
   end
 
   `ALC_ASSERT_HANDSHAKE(a_ar_hold, m_axi_arvalid_o, m_axi_arready_i, ar_head)
@@ -417,16 +460,17 @@ module alc_dma_rd
                     {1'b0, m_axi_araddr_o[11:4]} + 9'(m_axi_arlen_o) < 9'd256)
   `ALC_ASSERT_IMPLY(a_ar_aligned, m_axi_arvalid_o, m_axi_araddr_o[3:0] == 4'd0)
   `ALC_ASSERT_IMPLY(a_r_never_waits, m_axi_rvalid_i, m_axi_rready_o)
-  `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(ALC_MAX_RD_OUT))
+  `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(MAX_READS))
   `ALC_ASSERT_IMPLY(a_alloc_free_slot, req_take, !slot_busy_q[slot_free_idx])
   `ALC_ASSERT_IMPLY(a_r_expected, r_valid_q,
                     int'(r_id_q) < NUM_CLIENTS && rx_ptr_q[r_client] != alloc_ptr_q[r_client])
-  `ALC_ASSERT_IMPLY(a_r_slot_owned, r_valid_q,
-                    slot_busy_q[r_slot] && slot_rcv_q[r_slot] <= CountWidth'(slot_len_q[r_slot]))
+  `ALC_ASSERT_IMPLY(a_r_slot_owned, r_valid_q, slot_busy_q[r_entry.slot])
   `ALC_ASSERT_IMPLY(a_r_last_match, r_valid_q, r_last_q == r_end)
-  `ALC_ASSERT_IMPLY(
-      a_dlv_slot_owned, dlv_any,
-      slot_busy_q[dlv_slot] && CountWidth'(slot_iss_q[dlv_slot]) < slot_rcv_q[dlv_slot])
+  `ALC_ASSERT_IMPLY(a_fetch_arrived, fetch_any,
+                    slot_busy_q[fetch_entry.slot] &&
+                    (fetch_ptr_q[fetch_client] != rx_ptr_q[fetch_client] ||
+                     fetch_beat < rx_beat_q[fetch_client]))
+  `ALC_ASSERT_IMPLY(a_drop_other, pipe_drop, fetch_client != pipe_client_q)
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
     `ALC_ASSERT_HANDSHAKE(a_req_hold, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c])
@@ -435,6 +479,10 @@ module alc_dma_rd
     `ALC_ASSERT_IMPLY(a_req_aligned, rd_req_valid_i[c], rd_req_i[c].addr[3:0] == 4'd0)
     `ALC_ASSERT(a_queue_range, (alloc_ptr_q[c] - dlv_ptr_q[c]) <= queue_ptr_t'(CLIENT_SLOTS))
     `ALC_ASSERT(a_rx_order, (rx_ptr_q[c] - dlv_ptr_q[c]) <= (alloc_ptr_q[c] - dlv_ptr_q[c]))
+    `ALC_ASSERT_IMPLY(a_ready_queued, ready_q[c] != '0, fetch_ptr_q[c] != alloc_ptr_q[c])
+    `ALC_ASSERT_IMPLY(a_fetch_committed, !(pipe_valid_q && pipe_client_q == ClientWidth'(c)),
+                      fetch_ptr_q[c] == dlv_ptr_q[c] && fetch_beat_q[c] == dlv_beat_q[c])
+    `ALC_ASSERT_HANDSHAKE(a_out_hold, rd_valid_o[c], rd_ready_i[c], rd_beat_o[c])
   end
 
 `ifndef SYNTHESIS
@@ -451,10 +499,11 @@ module alc_dma_rd
   end
 
   `ALC_ASSERT_IMPLY(a_r_order, r_valid_q,
-                    slot_owner_q[r_slot] == r_client && slot_seq_q[r_slot] == rx_ptr_q[r_client])
-  `ALC_ASSERT_IMPLY(
-      a_dlv_order, dlv_any,
-      slot_owner_q[dlv_slot] == dlv_client && slot_seq_q[dlv_slot] == dlv_ptr_q[dlv_client])
+                    slot_owner_q[r_entry.slot] == r_client &&
+                    slot_seq_q[r_entry.slot] == rx_ptr_q[r_client])
+  `ALC_ASSERT_IMPLY(a_fetch_order, fetch_any,
+                    slot_owner_q[fetch_entry.slot] == fetch_client &&
+                    slot_seq_q[fetch_entry.slot] == fetch_ptr_q[fetch_client])
 `endif
 
 endmodule

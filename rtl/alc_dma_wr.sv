@@ -9,6 +9,7 @@ module alc_dma_wr
 #(
   parameter  int unsigned NUM_CLIENTS = ALC_NUM_CLIENTS,
   parameter  int unsigned ADDR_WIDTH  = 40,
+  parameter  int unsigned MAX_WRITES  = ALC_MAX_WR_OUT,
   localparam int unsigned ClientWidth = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
 ) (
   input logic clk_i,
@@ -47,7 +48,7 @@ module alc_dma_wr
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned OutstandingWidth = $clog2(ALC_MAX_WR_OUT + 1);
+  localparam int unsigned OutstandingWidth = $clog2(MAX_WRITES + 1);
   localparam int unsigned AwWidth          = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
   localparam int unsigned WWidth           = $bits(alc_wr_beat_t);
 
@@ -63,45 +64,103 @@ module alc_dma_wr
     logic [ALC_LEN_W-1:0]  len;
   } aw_entry_t;
 
+  typedef struct packed {
+    logic [ADDR_WIDTH-1:0] addr;
+    logic [ALC_LEN_W-1:0]  len;
+  } pending_t;
+
   // ==========================================================================
-  // Burst arbitration
+  // Request acceptance
   // ==========================================================================
 
-  logic         [     NUM_CLIENTS-1:0] req_grant;
-  logic         [     ClientWidth-1:0] req_client;
-  logic                                req_any;
-  logic                                req_take;
-  logic                                aw_push_ready;
-  logic         [OutstandingWidth-1:0] outstanding_q;
-  alc_mem_req_t                        req_sel;
+  // Each client may park one burst request. The request holds no AXI
+  // resource until its first beat is offered, so a client that is slow to
+  // present that beat delays only itself.
+  logic     [NUM_CLIENTS-1:0] req_eligible;
+  logic     [NUM_CLIENTS-1:0] req_grant;
+  logic     [ClientWidth-1:0] req_client;
+  logic                       req_any;
+  logic     [NUM_CLIENTS-1:0] pending_q;
+  pending_t [NUM_CLIENTS-1:0] pending_req_q;
 
-  logic                                move_free;
-  logic                                w_push;
-  logic                                w_end;
-  logic                                move_busy_q;
-  logic         [     ClientWidth-1:0] move_client_q;
-  logic         [       ALC_LEN_W-1:0] move_len_q;
-  logic         [       ALC_LEN_W-1:0] move_beat_q;
+  assign req_eligible = wr_req_valid_i & ~pending_q;
 
   alc_rr_arb #(
     .NUM(NUM_CLIENTS)
   ) u_req_arb (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .req_i        (wr_req_valid_i),
-    .advance_i    (req_take),
+    .req_i        (req_eligible),
+    .advance_i    (req_any),
     .grant_o      (req_grant),
     .grant_idx_o  (req_client),
     .grant_valid_o(req_any)
   );
 
-  // The write slot is taken at the grant and held until the response. The
-  // next burst can be granted while the last beat of the current one moves.
+  assign wr_req_ready_o = req_grant;
+
+  // ==========================================================================
+  // Burst start, once the first beat is offered
+  // ==========================================================================
+
+  logic [NUM_CLIENTS-1:0]      start_eligible;
+  logic [ClientWidth-1:0]      start_client;
+  logic                        start_any;
+  logic                        start_take;
+  logic                        aw_push_ready;
+  logic [OutstandingWidth-1:0] outstanding_q;
+
+  logic                        move_free;
+  logic                        w_push;
+  logic                        w_end;
+  logic                        move_busy_q;
+  logic [ClientWidth-1:0]      move_client_q;
+  logic [ALC_LEN_W-1:0]        move_len_q;
+  logic [ALC_LEN_W-1:0]        move_beat_q;
+
+  // The client being moved is left out, because its wr_valid_i still
+  // belongs to the current burst.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      start_eligible[c] = pending_q[c] && wr_valid_i[c] &&
+                          !(move_busy_q && move_client_q == ClientWidth'(c));
+    end
+  end
+
+  alc_rr_arb #(
+    .NUM(NUM_CLIENTS)
+  ) u_start_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (start_eligible),
+    .advance_i    (start_take),
+    // verilator lint_off PINCONNECTEMPTY
+    .grant_o      (),
+    // verilator lint_on PINCONNECTEMPTY
+    .grant_idx_o  (start_client),
+    .grant_valid_o(start_any)
+  );
+
+  // The next burst can start while the last beat of the current one moves.
   assign move_free = !move_busy_q || (w_push && w_end);
-  assign req_take = req_any && move_free && aw_push_ready &&
-                    (outstanding_q != OutstandingWidth'(ALC_MAX_WR_OUT));
-  assign req_sel = wr_req_i[req_client];
-  assign wr_req_ready_o = req_take ? req_grant : '0;
+  assign start_take = start_any && move_free && aw_push_ready &&
+                      (outstanding_q != OutstandingWidth'(MAX_WRITES));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= '0;
+      pending_req_q <= '0;
+    end else begin
+      if (start_take) begin
+        pending_q[start_client] <= 1'b0;
+      end
+      if (req_any) begin
+        pending_q[req_client]          <= 1'b1;
+        pending_req_q[req_client].addr <= wr_req_i[req_client].addr[ADDR_WIDTH-1:0];
+        pending_req_q[req_client].len  <= wr_req_i[req_client].len;
+      end
+    end
+  end
 
   // ==========================================================================
   // AW channel
@@ -111,9 +170,9 @@ module alc_dma_wr
   aw_entry_t aw_head;
   logic      aw_valid;
 
-  assign aw_push_entry.id   = ALC_ID_W'(req_client);
-  assign aw_push_entry.addr = req_sel.addr[ADDR_WIDTH-1:0];
-  assign aw_push_entry.len  = req_sel.len;
+  assign aw_push_entry.id   = ALC_ID_W'(start_client);
+  assign aw_push_entry.addr = pending_req_q[start_client].addr;
+  assign aw_push_entry.len  = pending_req_q[start_client].len;
 
   alc_fifo #(
     .WIDTH(AwWidth),
@@ -121,7 +180,7 @@ module alc_dma_wr
   ) u_aw_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (req_take),
+    .in_valid_i (start_take),
     .in_ready_o (aw_push_ready),
     .in_data_i  (aw_push_entry),
     .out_valid_o(aw_valid),
@@ -142,7 +201,7 @@ module alc_dma_wr
   assign m_axi_awprot_o  = AxiProt;
 
   // ==========================================================================
-  // W beats from the granted client
+  // W beats from the moving client
   // ==========================================================================
 
   logic         w_push_ready;
@@ -192,10 +251,10 @@ module alc_dma_wr
       move_len_q    <= '0;
       move_beat_q   <= '0;
     end else begin
-      if (req_take) begin
+      if (start_take) begin
         move_busy_q   <= 1'b1;
-        move_client_q <= req_client;
-        move_len_q    <= req_sel.len;
+        move_client_q <= start_client;
+        move_len_q    <= pending_req_q[start_client].len;
         move_beat_q   <= '0;
       end else if (w_push) begin
         move_beat_q <= move_beat_q + 1'b1;
@@ -231,7 +290,7 @@ module alc_dma_wr
         b_id_q  <= m_axi_bid_i;
         b_err_q <= (m_axi_bresp_i != AxiRespOkay);
       end
-      outstanding_q <= outstanding_q + OutstandingWidth'(req_take) - OutstandingWidth'(b_valid_q);
+      outstanding_q <= outstanding_q + OutstandingWidth'(start_take) - OutstandingWidth'(b_valid_q);
     end
   end
 
@@ -253,9 +312,10 @@ module alc_dma_wr
   `ALC_ASSERT_IMPLY(a_aw_aligned, m_axi_awvalid_o, m_axi_awaddr_o[3:0] == 4'd0)
   `ALC_ASSERT_IMPLY(a_b_never_waits, m_axi_bvalid_i, m_axi_bready_o)
   `ALC_ASSERT_IMPLY(a_b_expected, b_valid_q, outstanding_q != '0 && int'(b_id_q) < NUM_CLIENTS)
-  `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(ALC_MAX_WR_OUT))
+  `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(MAX_WRITES))
   `ALC_ASSERT_IMPLY(a_w_last_match, w_push, wr_beat_i[move_client_q].last == w_end)
-  `ALC_ASSERT_IMPLY(a_w_no_gap, move_busy_q && move_beat_q != '0, wr_valid_i[move_client_q])
+  `ALC_ASSERT_IMPLY(a_w_no_gap, move_busy_q, wr_valid_i[move_client_q])
+  `ALC_ASSERT_IMPLY(a_start_pending, start_take, pending_q[start_client])
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
     `ALC_ASSERT_HANDSHAKE(a_req_hold, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c])

@@ -369,15 +369,20 @@ module tb_dma;
     end
     wait_done("throughput");
 
-    // A single client has one output register, so half a beat per clock.
+    // One client alone with rd_ready held high must take a beat on every
+    // clock of a long stream, as it does in a one-core build.
     clients[0].add_work(2000, 0);
     wait_cycles(1000);
-    beats_start  = mem.r_beats;
+    beats_start  = clients[0].rd_beats;
     window_start = cycle;
-    wait_cycles(2000);
-    rate = real'(mem.r_beats - beats_start) / real'(cycle - window_start);
-    $display("read throughput of one client: %0.3f beats per clock", rate);
-    if (rate < 0.45) tb_error($sformatf("one client read throughput %0.3f below 0.45", rate));
+    wait_cycles(20000);
+    rate = real'(clients[0].rd_beats - beats_start) / real'(cycle - window_start);
+    $display("read throughput of one client: %0.3f beats per clock over %0d cycles", rate,
+             cycle - window_start);
+    if (clients[0].rd_beats - beats_start < cycle - window_start) begin
+      tb_error($sformatf("one client took %0d beats in %0d cycles, below 1.0 per clock",
+                         clients[0].rd_beats - beats_start, cycle - window_start));
+    end
     clients[0].rd_total = clients[0].rd_issued + (clients[0].rd_req_valid ? 1 : 0);
     wait_done("one client throughput");
 
@@ -477,6 +482,63 @@ module tb_dma;
     wait_done("stall");
   endtask
 
+  // Client 0 is granted bursts but offers each first beat only 3000 cycles
+  // later. The other writers must keep their rate while it waits.
+  task automatic test_late_write();
+    longint base_beats;
+    longint base_cycles;
+    longint late_beats;
+    longint late_cycles;
+    real    base_rate;
+    real    late_rate;
+    cfg = new();
+    cfg.addr_width = ADDR_WIDTH;
+    cfg.lat_min    = 20;
+    cfg.lat_max    = 60;
+    cfg.reorder    = 1'b1;
+    reset_and_start(13);
+    for (int c = 1; c < NUM_CLIENTS; c++) begin
+      clients[c].wr_req_pct = 100;
+      clients[c].add_work(0, 100000);
+    end
+
+    // baseline with client 0 idle
+    wait_cycles(1000);
+    base_beats  = mem.w_beats;
+    base_cycles = cycle;
+    wait_cycles(2000);
+    base_beats  = mem.w_beats - base_beats;
+    base_cycles = cycle - base_cycles;
+
+    // client 0 holds back the first beat of each of its bursts
+    clients[0].wr_first_delay = 3000;
+    clients[0].wr_req_pct     = 100;
+    clients[0].add_work(0, 3);
+    wait_cycles(100);
+    if (clients[0].wr_issued == 0) tb_error("late writer was never granted");
+    late_beats  = mem.w_beats;
+    late_cycles = cycle;
+    wait_cycles(2000);
+    late_beats  = mem.w_beats - late_beats;
+    late_cycles = cycle - late_cycles;
+
+    base_rate = real'(base_beats) / real'(base_cycles);
+    late_rate = real'(late_beats) / real'(late_cycles);
+    $display("write throughput of the other clients: %0.3f alone, %0.3f with a late writer",
+             base_rate, late_rate);
+    if (late_rate < 0.95 * base_rate) begin
+      tb_error($sformatf("late first beat slowed the other writers to %0.3f of their rate",
+                         late_rate / base_rate));
+    end
+
+    // stop the others and let the late writer finish
+    for (int c = 1; c < NUM_CLIENTS; c++) begin
+      clients[c].wr_total = clients[c].wr_issued + (clients[c].wr_req_valid ? 1 : 0);
+    end
+    wait_done("late write");
+    if (clients[0].wr_done != 3) tb_error("late writer did not finish its bursts");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -488,6 +550,7 @@ module tb_dma;
         test_random(seed);
       end
       "throughput": test_throughput();
+      "late_write": test_late_write();
       "stall": begin
         test_stall(20, 60, 0, 0.95);
         test_stall(200, 200, 40 * (NUM_CLIENTS - 1), 0.95);

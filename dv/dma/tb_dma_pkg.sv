@@ -480,6 +480,7 @@ package tb_dma_pkg;
     int unsigned  wr_req_pct;
     int unsigned  rd_ready_pct;
     int unsigned  rd_interval;
+    int unsigned  wr_first_delay;
     bit           full_bursts;
     bit           stall;
 
@@ -510,6 +511,7 @@ package tb_dma_pkg;
     int unsigned  rd_wait;
     int unsigned  wr_issued;
     int unsigned  wr_done;
+    int unsigned  wr_wait;
     longint       rd_beats;
     longint       rd_errors;
     longint       wr_errors;
@@ -524,6 +526,7 @@ package tb_dma_pkg;
       wr_req_pct   = 50;
       rd_ready_pct = 100;
       rd_interval  = 0;
+      wr_first_delay = 0;
       full_bursts  = 1'b0;
       stall        = 1'b0;
       reset();
@@ -545,6 +548,7 @@ package tb_dma_pkg;
       rd_wait    = 0;
       wr_issued  = 0;
       wr_done    = 0;
+      wr_wait    = 0;
       rd_beats   = 0;
       rd_errors  = 0;
       wr_errors  = 0;
@@ -656,9 +660,9 @@ package tb_dma_pkg;
         wr_current = burst;
         wr_issued++;
         wr_req_valid = 1'b0;
-        wr_valid     = 1'b1;
-        wr_beat.data = write_word(burst.beat_addr(0), id, burst.seq);
-        wr_beat.last = (burst.len == 0);
+        wr_wait      = wr_first_delay;
+      end else if (wr_current != null && !wr_valid && wr_current.beat == 0) begin
+        if (wr_wait != 0) wr_wait--;
       end else if (wr_valid && wr_ready) begin
         wr_current.beat++;
         if (wr_current.beat > wr_current.len) begin
@@ -668,6 +672,13 @@ package tb_dma_pkg;
           wr_beat.data = write_word(wr_current.beat_addr(wr_current.beat), id, wr_current.seq);
           wr_beat.last = (wr_current.beat == wr_current.len);
         end
+      end
+
+      // first beat, offered once the delay has run out
+      if (wr_current != null && !wr_valid && wr_current.beat == 0 && wr_wait == 0) begin
+        wr_valid     = 1'b1;
+        wr_beat.data = write_word(wr_current.beat_addr(0), id, wr_current.seq);
+        wr_beat.last = (wr_current.len == 0);
       end
 
       // write response

@@ -9,7 +9,8 @@ module alc_fv_dma_rd
   import alc_pkg::*;
 #(
   parameter  int unsigned NUM_CLIENTS  = 2,
-  parameter  int unsigned CLIENT_SLOTS = 8,
+  parameter  int unsigned MAX_READS    = ALC_MAX_RD_OUT,
+  parameter  int unsigned CLIENT_SLOTS = 16,
   parameter  int unsigned MAX_LEN      = ALC_MAX_BEATS - 1,
   localparam int unsigned AddrWidth    = 16,
   localparam int unsigned ClientWidth  = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1,
@@ -71,6 +72,7 @@ module alc_fv_dma_rd
   alc_dma_rd #(
     .NUM_CLIENTS (NUM_CLIENTS),
     .ADDR_WIDTH  (AddrWidth),
+    .MAX_READS   (MAX_READS),
     .CLIENT_SLOTS(CLIENT_SLOTS)
   ) u_dut (
     .clk_i          (clk_i),
@@ -221,7 +223,7 @@ module alc_fv_dma_rd
   ptr_t [NUM_CLIENTS-1:0]                                id_wr_q;
   ptr_t [NUM_CLIENTS-1:0]                                id_rd_q;
   logic [NUM_CLIENTS-1:0][ ALC_LEN_W-1:0]                id_beat_q;
-  localparam int unsigned OutWidth = $clog2(ALC_MAX_RD_OUT + 2);
+  localparam int unsigned OutWidth = $clog2(MAX_READS + 2);
 
   logic [OutWidth-1:0] axi_out_q;
 
@@ -340,7 +342,7 @@ module alc_fv_dma_rd
     int'(m_axi_arid_o) < NUM_CLIENTS && ar_client == order_head.client && araddr == order_head.addr && m_axi_arlen_o == order_head.len)
   `ALC_ASSERT_IMPLY(a_fv_req_room, req_fire != '0, order_room)
   `ALC_ASSERT(a_fv_req_single, (req_fire & (req_fire - 1'b1)) == '0)
-  `ALC_ASSERT(a_fv_axi_outstanding, axi_out_q <= OutWidth'(ALC_MAX_RD_OUT))
+  `ALC_ASSERT(a_fv_axi_outstanding, axi_out_q <= OutWidth'(MAX_READS))
 
   // ==========================================================================
   // R channel
@@ -353,8 +355,8 @@ module alc_fv_dma_rd
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
-    // The last beat of a burst can wait in the output stage after its slot
-    // is released, so a client sees one burst more than its slots.
+    // The last beat of a burst can wait in the output register after its
+    // slot is released, so a client sees one burst more than its slots.
     `ALC_ASSERT(a_fv_client_depth, ptr_t'(cl_wr_q[c] - cl_rd_q[c]) <= ptr_t'(CLIENT_SLOTS + 1))
     `ALC_ASSERT(a_fv_id_depth, ptr_t'(id_wr_q[c] - id_rd_q[c]) <= ptr_t'(CLIENT_SLOTS))
     `ALC_ASSERT_IMPLY(a_fv_beat_expected, rd_valid[c], cl_wr_q[c] != cl_rd_q[c])
@@ -414,6 +416,8 @@ module alc_fv_dma_rd
   `ALC_FV_COVER(c_fv_long_wait, wait_q[0] == WaitWidth'(3))
   `ALC_FV_COVER(c_fv_long_burst, burst_done_o[0] && cl_head_len[0] != '0)
   `ALC_FV_COVER(c_fv_both_open, id_pending_o[0] && id_pending_o[NUM_CLIENTS-1])
+  `ALC_FV_COVER(c_fv_reads_full, axi_out_q == OutWidth'(MAX_READS))
+  `ALC_FV_COVER(c_fv_client_full, ptr_t'(id_wr_q[0] - id_rd_q[0]) == ptr_t'(CLIENT_SLOTS))
   `ALC_FV_COVER(c_fv_second_burst, burst_done_o[NUM_CLIENTS-1] && cl_rd_q[NUM_CLIENTS-1] != '0)
 
 endmodule

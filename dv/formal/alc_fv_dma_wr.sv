@@ -10,11 +10,13 @@ module alc_fv_dma_wr
 #(
   parameter  int unsigned NUM_CLIENTS = 2,
   parameter  int unsigned MAX_LEN     = ALC_MAX_BEATS - 1,
+  parameter  int unsigned MAX_WRITES  = ALC_MAX_WR_OUT,
   localparam int unsigned AddrWidth   = 16,
   localparam int unsigned ClientWidth = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1,
-  localparam int unsigned SeqWidth    = 2,
-  localparam int unsigned TagWidth    = ClientWidth + SeqWidth + ALC_LEN_W,
-  localparam int unsigned CountWidth  = $clog2(ALC_MAX_WR_OUT + 2)
+  localparam int unsigned QueueDepth  = 1 << $clog2(MAX_WRITES + 2),
+  localparam int unsigned QueueWidth  = $clog2(QueueDepth),
+  localparam int unsigned TagWidth    = ClientWidth + QueueWidth + ALC_LEN_W,
+  localparam int unsigned CountWidth  = $clog2(MAX_WRITES + NUM_CLIENTS + 2)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -43,12 +45,9 @@ module alc_fv_dma_wr
   output logic [NUM_CLIENTS-1:0] id_ready_o
 );
 
-  localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth);
-
-  // Pointers carry two spare bits, so the AW and W positions can be
-  // compared in both directions.
-  typedef logic [QueueWidth+1:0] qptr_t;
+  // A client holds at most MAX_WRITES bursts on the bus and one parked
+  // request, so each of its queues has room for every burst it can open.
+  typedef logic [QueueWidth:0] qptr_t;
 
   // ==========================================================================
   // Design under proof
@@ -69,7 +68,8 @@ module alc_fv_dma_wr
 
   alc_dma_wr #(
     .NUM_CLIENTS(NUM_CLIENTS),
-    .ADDR_WIDTH (AddrWidth)
+    .ADDR_WIDTH (AddrWidth),
+    .MAX_WRITES (MAX_WRITES)
   ) u_dut (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -129,10 +129,14 @@ module alc_fv_dma_wr
 
   // Each client holds its accepted bursts in order. A beat carries the
   // client, its burst number and its position, so the W channel can be
-  // checked against the grant order.
+  // checked against the order of each client.
   logic  [NUM_CLIENTS-1:0][QueueDepth-1:0][ALC_LEN_W-1:0] cl_len_q;
+  logic  [NUM_CLIENTS-1:0][QueueDepth-1:0][AddrWidth-1:0] cl_addr_q;
   qptr_t [NUM_CLIENTS-1:0]                                cl_wr_q;
   qptr_t [NUM_CLIENTS-1:0]                                cl_rd_q;
+  qptr_t [NUM_CLIENTS-1:0]                                cl_aw_q;
+  qptr_t [NUM_CLIENTS-1:0]                                cl_w_q;
+  qptr_t [NUM_CLIENTS-1:0]                                cl_b_q;
   logic  [NUM_CLIENTS-1:0][ ALC_LEN_W-1:0]                cl_beat_q;
   logic  [NUM_CLIENTS-1:0][CountWidth-1:0]                cl_out_q;
   logic  [NUM_CLIENTS-1:0]                                cl_end;
@@ -145,21 +149,23 @@ module alc_fv_dma_wr
     assign cl_open_o[c]    = (cl_wr_q[c] != cl_rd_q[c]);
     assign cl_moving_o[c]  = (cl_beat_q[c] != '0);
     assign cl_end[c]       = (cl_beat_q[c] == cl_len_q[c][cl_rd_q[c][QueueWidth-1:0]]);
-    assign tag             = {ClientWidth'(c), cl_rd_q[c][SeqWidth-1:0], cl_beat_q[c]};
+    assign tag             = {ClientWidth'(c), cl_rd_q[c][QueueWidth-1:0], cl_beat_q[c]};
     assign wr_beat[c].data = ALC_DATA_W'(tag);
     assign wr_beat[c].last = cl_end[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cl_len_q[c]  <= '0;
+        cl_addr_q[c] <= '0;
         cl_wr_q[c]   <= '0;
         cl_rd_q[c]   <= '0;
         cl_beat_q[c] <= '0;
         cl_out_q[c]  <= '0;
       end else begin
         if (req_fire[c]) begin
-          cl_len_q[c][cl_wr_q[c][QueueWidth-1:0]] <= wr_req_len_i[c];
-          cl_wr_q[c]                              <= cl_wr_q[c] + 1'b1;
+          cl_len_q[c][cl_wr_q[c][QueueWidth-1:0]]  <= wr_req_len_i[c];
+          cl_addr_q[c][cl_wr_q[c][QueueWidth-1:0]] <= wr_req_addr_i[c];
+          cl_wr_q[c]                               <= cl_wr_q[c] + 1'b1;
         end
         if (beat_fire[c]) begin
           if (cl_end[c]) begin
@@ -175,66 +181,90 @@ module alc_fv_dma_wr
   end
 
   // ==========================================================================
-  // Bursts in grant order, until their AW and their last W beat
+  // AW and W channels against each client's order
   // ==========================================================================
 
-  typedef struct packed {
-    logic [ClientWidth-1:0] client;
-    logic [SeqWidth-1:0]    seq;
-    logic [AddrWidth-1:0]   addr;
-    logic [ALC_LEN_W-1:0]   len;
-  } burst_t;
+  logic [ClientWidth-1:0] aw_client;
+  logic [ClientWidth-1:0] w_client;
+  logic                   w_open_q;
+  logic [ClientWidth-1:0] w_client_q;
+  logic [ ALC_LEN_W-1:0]  w_beat_q;
+  logic [  TagWidth-1:0]  w_data_tag;
+  logic [  TagWidth-1:0]  w_tag;
+  logic                   w_start_fire;
+  logic                   w_end_fire;
+  logic [ALC_LEN_W-1:0]   w_len;
 
-  burst_t [QueueDepth-1:0] burst_q;
-  qptr_t                   burst_wr_q;
-  qptr_t                   aw_rd_q;
-  qptr_t                   w_rd_q;
-  logic   [ ALC_LEN_W-1:0] w_beat_q;
-  burst_t                  burst_push;
-  // Each channel reads only its own fields of the shared entry.
-  // verilator lint_off UNUSEDSIGNAL
-  burst_t                  aw_head;
-  burst_t                  w_head;
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [  TagWidth-1:0] w_tag;
+  // A new W burst names its client in its first beat.
+  assign aw_client    = awid[ClientWidth-1:0];
+  assign w_data_tag   = wdata[TagWidth-1:0];
+  assign w_client     = w_open_q ? w_client_q : w_data_tag[TagWidth-1-:ClientWidth];
+  assign w_tag        = {w_client, cl_w_q[w_client][QueueWidth-1:0], w_beat_q};
+  assign w_len        = cl_len_q[w_client][cl_w_q[w_client][QueueWidth-1:0]];
+  assign w_start_fire = w_fire && !w_open_q;
+  assign w_end_fire   = w_fire && wlast;
 
-  always_comb begin
-    burst_push = '0;
-    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      if (req_fire[c]) begin
-        burst_push.client = ClientWidth'(c);
-        burst_push.seq    = cl_wr_q[c][SeqWidth-1:0];
-        burst_push.addr   = wr_req_addr_i[c];
-        burst_push.len    = wr_req_len_i[c];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cl_aw_q    <= '0;
+      cl_w_q     <= '0;
+      cl_b_q     <= '0;
+      w_open_q   <= 1'b0;
+      w_client_q <= '0;
+      w_beat_q   <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (aw_fire && aw_client == ClientWidth'(c)) begin
+          cl_aw_q[c] <= cl_aw_q[c] + 1'b1;
+        end
+        if (w_end_fire && w_client == ClientWidth'(c)) begin
+          cl_w_q[c] <= cl_w_q[c] + 1'b1;
+        end
+        if (b_fire && b_client == ClientWidth'(c)) begin
+          cl_b_q[c] <= cl_b_q[c] + 1'b1;
+        end
+      end
+      if (w_fire) begin
+        w_open_q   <= !wlast;
+        w_client_q <= w_client;
+        w_beat_q   <= wlast ? '0 : w_beat_q + 1'b1;
       end
     end
   end
 
-  assign aw_head = burst_q[aw_rd_q[QueueWidth-1:0]];
-  assign w_head  = burst_q[w_rd_q[QueueWidth-1:0]];
-  assign w_tag   = {w_head.client, w_head.seq, w_beat_q};
+  // ==========================================================================
+  // Burst order shared by AW and W
+  // ==========================================================================
+
+  // AXI4 requires W bursts in AW order. Whichever channel reaches a burst
+  // first records its client, and the other channel is checked against it.
+  localparam int unsigned OrderDepth = QueueDepth;
+
+  logic [OrderDepth-1:0][ClientWidth-1:0] order_q;
+  qptr_t                                  aw_count_q;
+  qptr_t                                  w_count_q;
+  logic                                   w_ahead;
+  logic                                   aw_ahead;
+
+  assign w_ahead  = (w_count_q != aw_count_q) && qptr_t'(w_count_q - aw_count_q) <= qptr_t'(OrderDepth);
+  assign aw_ahead = (w_count_q != aw_count_q) && !w_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_q    <= '0;
-      burst_wr_q <= '0;
-      aw_rd_q    <= '0;
-      w_rd_q     <= '0;
-      w_beat_q   <= '0;
+      order_q    <= '0;
+      aw_count_q <= '0;
+      w_count_q  <= '0;
     end else begin
-      if (req_fire != '0) begin
-        burst_q[burst_wr_q[QueueWidth-1:0]] <= burst_push;
-        burst_wr_q                          <= burst_wr_q + 1'b1;
-      end
       if (aw_fire) begin
-        aw_rd_q <= aw_rd_q + 1'b1;
+        aw_count_q <= aw_count_q + 1'b1;
+        if (!w_ahead) begin
+          order_q[aw_count_q[QueueWidth-1:0]] <= aw_client;
+        end
       end
-      if (w_fire) begin
-        if (wlast) begin
-          w_beat_q <= '0;
-          w_rd_q   <= w_rd_q + 1'b1;
-        end else begin
-          w_beat_q <= w_beat_q + 1'b1;
+      if (w_start_fire) begin
+        w_count_q <= w_count_q + 1'b1;
+        if (!aw_ahead && !(aw_fire && aw_count_q == w_count_q)) begin
+          order_q[w_count_q[QueueWidth-1:0]] <= w_client;
         end
       end
     end
@@ -244,46 +274,23 @@ module alc_fv_dma_wr
   // Bursts the subordinate may answer
   // ==========================================================================
 
-  // A burst can be answered once both its AW and its last beat are in.
-  // Bursts keep one order on both channels, so the burst that qualifies is
-  // the one at the lagging pointer.
-  logic [NUM_CLIENTS-1:0][CountWidth-1:0] id_ready_q;
-  logic [NUM_CLIENTS-1:0][CountWidth-1:0] id_done_q;
-  logic                                   w_end_fire;
-  logic                                   aw_ahead;
-  logic                                   newly_ready;
-  logic [ClientWidth-1:0]                 ready_client;
-  logic [ CountWidth-1:0]                 axi_out_q;
-  logic [ CountWidth-1:0]                 granted_q;
-
-  assign w_end_fire = w_fire && wlast;
-  assign aw_ahead = qptr_t'(aw_rd_q - w_rd_q) <= qptr_t'(QueueDepth);
-  assign newly_ready = (aw_rd_q == w_rd_q) ? (aw_fire && w_end_fire) :
-                       aw_ahead ? w_end_fire : aw_fire;
-  assign ready_client = aw_ahead ? w_head.client : aw_head.client;
+  // A burst can be answered once both its AW and its last beat are in. Each
+  // ID keeps one order on both channels.
+  logic [CountWidth-1:0] axi_out_q;
+  logic [CountWidth-1:0] granted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_ready_q <= '0;
-      id_done_q  <= '0;
-      axi_out_q  <= '0;
-      granted_q  <= '0;
+      axi_out_q <= '0;
+      granted_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        if (newly_ready && ready_client == ClientWidth'(c)) begin
-          id_ready_q[c] <= id_ready_q[c] + 1'b1;
-        end
-        if (b_fire && b_client == ClientWidth'(c)) begin
-          id_done_q[c] <= id_done_q[c] + 1'b1;
-        end
-      end
       axi_out_q <= axi_out_q + CountWidth'(aw_fire) - CountWidth'(b_fire);
       granted_q <= granted_q + CountWidth'(req_fire != '0) - CountWidth'(b_fire);
     end
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_id
-    assign id_ready_o[c] = (id_ready_q[c] != id_done_q[c]);
+    assign id_ready_o[c] = (cl_aw_q[c] != cl_b_q[c]) && (cl_w_q[c] != cl_b_q[c]);
   end
 
   // ==========================================================================
@@ -374,10 +381,13 @@ module alc_fv_dma_wr
                     awsize == 3'd4 && awburst == 2'b01 && awlen[7:ALC_LEN_W] == '0)
   `ALC_ASSERT_IMPLY(a_fv_aw_aligned, m_axi_awvalid_o, awaddr[3:0] == 4'd0)
   `ALC_ASSERT_IMPLY(a_fv_aw_4kb, m_axi_awvalid_o, {1'b0, awaddr[11:4]} + 9'(awlen) < 9'd256)
-  `ALC_ASSERT_IMPLY(a_fv_aw_expected, m_axi_awvalid_o, burst_wr_q != aw_rd_q)
-  `ALC_ASSERT_IMPLY(
-    a_fv_aw_match, m_axi_awvalid_o,
-    int'(awid) < NUM_CLIENTS && awid[ClientWidth-1:0] == aw_head.client && awaddr == aw_head.addr && awlen[ALC_LEN_W-1:0] == aw_head.len)
+  `ALC_ASSERT_IMPLY(a_fv_aw_expected, m_axi_awvalid_o,
+                    int'(awid) < NUM_CLIENTS && cl_aw_q[aw_client] != cl_wr_q[aw_client])
+  `ALC_ASSERT_IMPLY(a_fv_aw_match, m_axi_awvalid_o,
+                    awaddr == cl_addr_q[aw_client][cl_aw_q[aw_client][QueueWidth-1:0]] &&
+                    awlen[ALC_LEN_W-1:0] == cl_len_q[aw_client][cl_aw_q[aw_client][QueueWidth-1:0]])
+  `ALC_ASSERT_IMPLY(a_fv_aw_order, m_axi_awvalid_o && w_ahead,
+                    aw_client == order_q[aw_count_q[QueueWidth-1:0]])
 
   // ==========================================================================
   // W channel
@@ -385,12 +395,16 @@ module alc_fv_dma_wr
 
   `ALC_ASSERT_IMPLY(a_fv_w_hold, w_stall_q,
                     m_axi_wvalid_o && wdata == w_data_q && wlast == w_last_q)
-  `ALC_ASSERT_IMPLY(a_fv_w_expected, m_axi_wvalid_o, burst_wr_q != w_rd_q)
-  `ALC_ASSERT_IMPLY(a_fv_w_order, m_axi_wvalid_o, wdata == ALC_DATA_W'(w_tag) && wstrb == '1)
-  `ALC_ASSERT_IMPLY(a_fv_w_last, m_axi_wvalid_o, wlast == (w_beat_q == w_head.len))
-  `ALC_ASSERT_IMPLY(
-    a_fv_burst_room, req_fire != '0,
-    qptr_t'(burst_wr_q - w_rd_q) != qptr_t'(QueueDepth) && qptr_t'(burst_wr_q - aw_rd_q) != qptr_t'(QueueDepth))
+  `ALC_ASSERT_IMPLY(a_fv_w_expected, m_axi_wvalid_o,
+                    int'(w_client) < NUM_CLIENTS && cl_w_q[w_client] != cl_wr_q[w_client])
+  `ALC_ASSERT_IMPLY(a_fv_w_beat, m_axi_wvalid_o, wdata == ALC_DATA_W'(w_tag) && wstrb == '1)
+  `ALC_ASSERT_IMPLY(a_fv_w_last, m_axi_wvalid_o, wlast == (w_beat_q == w_len))
+  `ALC_ASSERT_IMPLY(a_fv_w_order, m_axi_wvalid_o && !w_open_q && aw_ahead,
+                    w_client == order_q[w_count_q[QueueWidth-1:0]])
+  `ALC_ASSERT_IMPLY(a_fv_order_same, aw_fire && w_start_fire && aw_count_q == w_count_q,
+                    aw_client == w_client)
+  `ALC_ASSERT(a_fv_order_room, qptr_t'(aw_count_q - w_count_q) <= qptr_t'(MAX_WRITES) ||
+                               qptr_t'(w_count_q - aw_count_q) <= qptr_t'(2))
   `ALC_ASSERT(a_fv_req_single, (req_fire & (req_fire - 1'b1)) == '0)
 
   // ==========================================================================
@@ -399,13 +413,14 @@ module alc_fv_dma_wr
 
   `ALC_ASSERT(a_fv_bready_out_of_reset, !out_of_reset_q || bready)
   `ALC_ASSERT(a_fv_rsp_route, wr_rsp_valid_o == (b_fire_q ? (NUM_CLIENTS'(1) << b_client_q) : '0))
-  `ALC_ASSERT(a_fv_axi_outstanding, axi_out_q <= CountWidth'(ALC_MAX_WR_OUT))
-  `ALC_ASSERT(a_fv_granted_outstanding, granted_q <= CountWidth'(ALC_MAX_WR_OUT))
+  `ALC_ASSERT(a_fv_axi_outstanding, axi_out_q <= CountWidth'(MAX_WRITES))
+  `ALC_ASSERT(a_fv_granted_outstanding, granted_q <= CountWidth'(MAX_WRITES + NUM_CLIENTS))
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
     `ALC_ASSERT_IMPLY(a_fv_rsp_err, wr_rsp_valid_o[c], wr_rsp_err[c] == b_err_q)
     `ALC_ASSERT_IMPLY(a_fv_rsp_expected, wr_rsp_valid_o[c], cl_out_q[c] != '0)
     `ALC_ASSERT(a_fv_client_open, qptr_t'(cl_wr_q[c] - cl_rd_q[c]) <= qptr_t'(2))
+    `ALC_ASSERT(a_fv_client_room, qptr_t'(cl_wr_q[c] - cl_b_q[c]) <= qptr_t'(MAX_WRITES + 1))
   end
 
   // ==========================================================================
@@ -413,7 +428,9 @@ module alc_fv_dma_wr
   // ==========================================================================
 
   `ALC_FV_COVER(c_fv_response, wr_rsp_valid_o[NUM_CLIENTS-1])
-  `ALC_FV_COVER(c_fv_w_before_aw, w_end_fire && aw_rd_q == w_rd_q)
+  `ALC_FV_COVER(c_fv_w_before_aw, w_end_fire && !aw_ahead && cl_aw_q[w_client] == cl_w_q[w_client])
+  `ALC_FV_COVER(c_fv_writes_full, axi_out_q == CountWidth'(MAX_WRITES))
+  `ALC_FV_COVER(c_fv_late_first_beat, cl_open_o[0] && !wr_valid_i[0] && w_start_fire && w_client != '0)
   `ALC_FV_COVER(c_fv_two_waiting, id_ready_o[0] && id_ready_o[NUM_CLIENTS-1])
 
 endmodule

@@ -11,7 +11,7 @@ timeout 400
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D ALC_FORMAL alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_dma_rd.sv alc_fv_dma_rd.sv --top alc_fv_dma_rd
+read_slang -U SYNTHESIS -D ALC_FORMAL -G MAX_READS=2 -G CLIENT_SLOTS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_dma_rd.sv alc_fv_dma_rd.sv --top alc_fv_dma_rd
 prep -top alc_fv_dma_rd
 
 [files]

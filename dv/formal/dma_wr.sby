@@ -18,7 +18,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D ALC_FORMAL alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_dma_wr.sv alc_fv_dma_wr.sv --top alc_fv_dma_wr
+read_slang -U SYNTHESIS -D ALC_FORMAL -G MAX_WRITES=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_dma_wr.sv alc_fv_dma_wr.sv --top alc_fv_dma_wr
 prep -top alc_fv_dma_wr
 
 [files]

@@ -7,7 +7,7 @@ module tb_fv_dma_rd;
   import alc_pkg::*;
 
   localparam int unsigned NumClients = 3;
-  localparam int unsigned ClientSlots = 8;
+  localparam int unsigned ClientSlots = 16;
   localparam int unsigned AddrWidth = 16;
   localparam int unsigned TagWidth = 1 + $clog2(2 * ClientSlots) + ALC_LEN_W;
   localparam int unsigned Cycles = 40_000;
