@@ -517,18 +517,18 @@ package tb_dma_pkg;
     longint       wr_errors;
 
     function new(int unsigned id, tb_cfg cfg, longint unsigned seed);
-      this.id      = id;
-      this.cfg     = cfg;
-      rng          = new(seed ^ (longint'(id) << 40));
-      rd_total     = 0;
-      wr_total     = 0;
-      rd_req_pct   = 50;
-      wr_req_pct   = 50;
-      rd_ready_pct = 100;
-      rd_interval  = 0;
+      this.id        = id;
+      this.cfg       = cfg;
+      rng            = new(seed ^ (longint'(id) << 40));
+      rd_total       = 0;
+      wr_total       = 0;
+      rd_req_pct     = 50;
+      wr_req_pct     = 50;
+      rd_ready_pct   = 100;
+      rd_interval    = 0;
       wr_first_delay = 0;
-      full_bursts  = 1'b0;
-      stall        = 1'b0;
+      full_bursts    = 1'b0;
+      stall          = 1'b0;
       reset();
     endfunction
 
