@@ -34,6 +34,7 @@ module tb_fv_dma_rd;
   logic        [NumClients-1:0]                burst_done;
   logic        [NumClients-1:0]                req_taken_q;
   int unsigned                                 bursts = 0;
+  int unsigned                                 most_out = 0;
 
   always #1 clk_i = ~clk_i;
 
@@ -66,13 +67,14 @@ module tb_fv_dma_rd;
   always @(posedge clk_i) begin
     req_taken_q <= req_valid & req_ready;
     bursts      <= bursts + $countones(burst_done);
+    if (u_harness.axi_out_q > most_out) most_out <= u_harness.axi_out_q;
   end
 
   // ==========================================================================
   // Clients and subordinate
   // ==========================================================================
 
-  task automatic drive();
+  task automatic drive(bit quiet);
     int unsigned pick;
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (!req_valid[c] || req_taken_q[c]) begin
@@ -95,7 +97,7 @@ module tb_fv_dma_rd;
     for (int unsigned step = 0; step < NumClients; step++) begin
       int unsigned c;
       c = (pick + step) % NumClients;
-      if (!rvalid && id_pending[c] && $urandom_range(3) != 0) begin
+      if (!quiet && !rvalid && id_pending[c] && $urandom_range(3) != 0) begin
         rvalid = 1'b1;
         rid    = ALC_ID_W'(c);
         rresp  = ($urandom_range(15) == 0) ? 2'b10 : 2'b00;
@@ -121,13 +123,18 @@ module tb_fv_dma_rd;
     rst_ni = 1'b1;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);
-      drive();
+      drive((cycle % 2000) >= 1700);
+    end
+    if (most_out != ALC_MAX_RD_OUT) begin
+      $display("FAIL tb_fv_dma_rd: at most %0d reads outstanding", most_out);
+      $fatal(1);
     end
     if (bursts < Cycles / 40) begin
       $display("FAIL tb_fv_dma_rd: only %0d bursts delivered", bursts);
       $fatal(1);
     end
-    $display("PASS tb_fv_dma_rd: %0d bursts delivered", bursts);
+    $display("PASS tb_fv_dma_rd: %0d bursts delivered, %0d reads outstanding at most", bursts,
+             most_out);
     $finish;
   end
 

@@ -32,6 +32,7 @@ module tb_fv_dma_wr;
   logic        [NumClients-1:0]                req_taken_q;
   logic        [NumClients-1:0]                beat_taken_q;
   int unsigned                                 responses = 0;
+  int unsigned                                 most_out = 0;
 
   always #1 clk_i = ~clk_i;
 
@@ -63,6 +64,7 @@ module tb_fv_dma_wr;
     req_taken_q  <= req_valid & req_ready;
     beat_taken_q <= beat_valid & beat_ready;
     responses    <= responses + $countones(rsp_valid);
+    if (u_harness.axi_out_q > most_out) most_out <= u_harness.axi_out_q;
   end
 
   // ==========================================================================
@@ -71,7 +73,7 @@ module tb_fv_dma_wr;
 
   // The tb sees the open and moving flags after the edge, so it holds a
   // beat that was offered and not yet taken on its own.
-  task automatic drive();
+  task automatic drive(bit quiet);
     int unsigned pick;
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (!req_valid[c] || req_taken_q[c]) begin
@@ -98,7 +100,7 @@ module tb_fv_dma_wr;
     for (int unsigned step = 0; step < NumClients; step++) begin
       int unsigned c;
       c = (pick + step) % NumClients;
-      if (!bvalid && id_ready[c] && $urandom_range(1) == 0) begin
+      if (!quiet && !bvalid && id_ready[c] && $urandom_range(1) == 0) begin
         bvalid = 1'b1;
         bid    = ALC_ID_W'(c);
         bresp  = ($urandom_range(15) == 0) ? 2'b10 : 2'b00;
@@ -121,13 +123,18 @@ module tb_fv_dma_wr;
     rst_ni = 1'b1;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);
-      drive();
+      drive((cycle % 2000) >= 1700);
+    end
+    if (most_out != ALC_MAX_WR_OUT) begin
+      $display("FAIL tb_fv_dma_wr: at most %0d writes outstanding", most_out);
+      $fatal(1);
     end
     if (responses < Cycles / 40) begin
       $display("FAIL tb_fv_dma_wr: only %0d responses", responses);
       $fatal(1);
     end
-    $display("PASS tb_fv_dma_wr: %0d responses", responses);
+    $display("PASS tb_fv_dma_wr: %0d responses, %0d writes outstanding at most", responses,
+             most_out);
     $finish;
   end
 
