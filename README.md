@@ -114,7 +114,7 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | layout build over its cell budget | 303,471 cells against about 60,000, mostly the SISO (55,524 per slice), the core control with its CRC pass and the descriptor buffers of the job queue; `make pnr` has not been run |
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
-| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 to 14) and run with the limits reduced to 2 reads, 2 read slots per client and 2 writes; the 16-read and 8-write limits are reached only in their Verilator replays, which run the same properties as concurrent assertions, and in `make test-dma`; k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
+| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 to 14) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
 | ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it |
 | replica throughput not measured | no test runs the throughput point with several replicas |
