@@ -84,9 +84,9 @@ make target that measured it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
-| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,857 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
+| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,800 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 6-bit LLRs | 10,887 and 10,858 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 1/3 with W = 64 | 11,184 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 865 first, 801 later | 872, 808 | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32, rates 4/5 and 6/7 | 0.13 and 0.12 dB | 0.15 dB | `make accuracy` |
 | same, 6-bit, W = 64 | 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
