@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 13
 cover: mode cover
 cover: depth 12
 timeout 400

@@ -97,7 +97,7 @@ make target that measured it.
 | standard cells, two-core 512-couple layout build | 303,471 | about 60,000 | `make pnr-synth` |
 | line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
-| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded, depths 12 (read, 16-beat bursts), 13 (read, 1 and 2 beats) and 14 (write); both limits reached by step 6 | | `make formal` |
+| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
@@ -114,7 +114,7 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | layout build over its cell budget | 303,471 cells against about 60,000, mostly the SISO (55,524 per slice), the core control with its CRC pass and the descriptor buffers of the job queue; `make pnr` has not been run |
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
-| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 to 14) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
+| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
 | ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it |
 | replica throughput not measured | no test runs the throughput point with several replicas |
