@@ -5,7 +5,8 @@
 `include "alc_assert.svh"
 
 // Read data registered (one cycle latency). A read of the address written in
-// the same cycle returns the old data.
+// the same cycle returns the old data. Bits cleared in wmask_i keep their
+// contents, and an instance that leaves the mask open writes whole words.
 module alc_ram_1r1w #(
   parameter  int unsigned DEPTH     = 64,
   parameter  int unsigned WIDTH     = 8,
@@ -18,7 +19,8 @@ module alc_ram_1r1w #(
   output logic [    WIDTH-1:0] rdata_o,
   input  logic                 we_i,
   input  logic [AddrWidth-1:0] waddr_i,
-  input  logic [    WIDTH-1:0] wdata_i
+  input  logic [    WIDTH-1:0] wdata_i,
+  input  logic [    WIDTH-1:0] wmask_i = '1
 );
 
 `ifdef ALC_ASAP7_MACROS
@@ -127,7 +129,7 @@ module alc_ram_1r1w #(
     // write data and mask per lane
     for (genvar lane = 0; lane < Fold; lane++) begin : g_lane
       assign wdata_full[lane*WIDTH+:WIDTH] = wdata_i;
-      assign wmask_full[lane*WIDTH+:WIDTH] = {WIDTH{wlane == LaneWidth'(lane)}};
+      assign wmask_full[lane*WIDTH+:WIDTH] = wmask_i & {WIDTH{wlane == LaneWidth'(lane)}};
     end
 
     if (FullWidth > Fold * WIDTH) begin : g_pad
@@ -188,8 +190,10 @@ module alc_ram_1r1w #(
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (we_i && wmask_i[bit_index]) begin
+          mem_q[waddr_i][bit_index] <= wdata_i[bit_index];
+        end
       end
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];

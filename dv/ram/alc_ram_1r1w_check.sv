@@ -24,11 +24,13 @@ module alc_ram_1r1w_check #(
   logic                 we;
   logic [AddrWidth-1:0] waddr;
   logic [WIDTH-1:0]     wdata;
+  logic [WIDTH-1:0]     wmask;
 
   logic [WIDTH-1:0]     ref_mem [DEPTH];
-  bit                   written [DEPTH];
+  logic [WIDTH-1:0]     written [DEPTH];
   logic [AddrWidth-1:0] recent [Recent];
   logic [WIDTH-1:0]     expect_data;
+  logic [WIDTH-1:0]     expect_known;
   bit                   expect_valid;
 
   alc_ram_1r1w #(
@@ -42,7 +44,8 @@ module alc_ram_1r1w_check #(
     .rdata_o(rdata),
     .we_i   (we),
     .waddr_i(waddr),
-    .wdata_i(wdata)
+    .wdata_i(wdata),
+    .wmask_i(wmask)
   );
 
   // Each checker draws from its own generator, so that both builds see the
@@ -83,6 +86,10 @@ module alc_ram_1r1w_check #(
     raddr        = '0;
     waddr        = '0;
     wdata        = '0;
+    wmask        = '1;
+    foreach (written[index]) begin
+      written[index] = '0;
+    end
     foreach (recent[slot]) begin
       recent[slot] = random_addr();
     end
@@ -105,6 +112,7 @@ module alc_ram_1r1w_check #(
       we    <= (random_below(10) < 6);
       waddr <= next_waddr;
       wdata <= random_word();
+      wmask <= (random_below(2) == 0) ? '1 : random_word();
       case (random_below(4))
         0:       raddr <= next_waddr;
         1, 2:    raddr <= recent[random_below(Recent)];
@@ -113,32 +121,35 @@ module alc_ram_1r1w_check #(
     end
   end
 
-  // check the registered output, then advance the reference
+  // check the registered output on the bits written so far, then advance
+  // the reference
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (expect_valid) begin
         checks_o++;
-        if (rdata !== expect_data) begin
+        if (((rdata ^ expect_data) & expect_known) != '0 ||
+            $isunknown(rdata & expect_known)) begin
           errors_o++;
           if (errors_o <= 5) begin
-            $display("ERROR ram 1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata,
-                     expect_data);
+            $display("ERROR ram 1r1w %0dx%0d: read %h, expected %h on mask %h", DEPTH, WIDTH,
+                     rdata, expect_data, expect_known);
           end
         end
         if (trace_i != 0) begin
-          $fdisplay(trace_i, "%0d %0d %h", INDEX, $time, rdata);
+          $fdisplay(trace_i, "%0d %0d %h", INDEX, $time, rdata & expect_known);
         end
       end
       if (re) begin
-        expect_valid = written[raddr];
+        expect_valid = (written[raddr] != '0);
         expect_data  = ref_mem[raddr];
-        if (we && raddr == waddr && written[raddr]) begin
+        expect_known = written[raddr];
+        if (we && raddr == waddr && written[raddr] != '0) begin
           collisions_o++;
         end
       end
       if (we) begin
-        ref_mem[waddr]                       = wdata;
-        written[waddr]                       = 1'b1;
+        ref_mem[waddr]               = (ref_mem[waddr] & ~wmask) | (wdata & wmask);
+        written[waddr]               = written[waddr] | wmask;
         recent[random_below(Recent)] = waddr;
       end
     end

@@ -7,13 +7,13 @@ module alc_ram_tb;
   localparam int unsigned Cycles   = 20000;
   localparam int unsigned Watchdog = Cycles + 1000;
   localparam int unsigned Num1rw   = 6;
-  localparam int unsigned Num1r1w  = 7;
+  localparam int unsigned Num1r1w  = 9;
 
   // shapes of the 2-core 512-couple and 16-core 2048-couple builds
   localparam int unsigned Depth1rw[Num1rw]   = '{1024, 128, 512, 512, 2048, 2048};
   localparam int unsigned Width1rw[Num1rw]   = '{32, 88, 12, 24, 12, 24};
-  localparam int unsigned Depth1r1w[Num1r1w] = '{256, 32, 512, 2048, 64, 64, 64};
-  localparam int unsigned Width1r1w[Num1r1w] = '{129, 128, 2, 2, 154, 48, 60};
+  localparam int unsigned Depth1r1w[Num1r1w] = '{256, 32, 512, 2048, 64, 64, 64, 64, 256};
+  localparam int unsigned Width1r1w[Num1r1w] = '{129, 128, 2, 2, 154, 48, 60, 16, 16};
 
   logic clk;
   logic rst_n;
