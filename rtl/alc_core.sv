@@ -384,8 +384,8 @@ module alc_core
   // Each half has one input RAM pair and two decision copies. Both copies
   // take every decision write. Copy 0 serves the change count, the CRC pass
   // and the natural drain stream, and copy 1 the interleaved drain stream.
-  // Copy 0 is split into RowCouples banks, so the CRC pass reads a row of
-  // RowCouples couples per cycle.
+  // Copy 0 is one RAM of rows of RowCouples couples, written through the
+  // bit mask, so the CRC pass reads a whole row per cycle.
   logic       drain_rd_q;
   alc_index_t drain_nat_addr_q;
   addr_t      drain_int_addr_q;
@@ -425,11 +425,13 @@ module alc_core
     logic dec_we;
     logic crc_access;
     addr_t nat_raddr;
-    row_t bank_row;
+    logic row_re;
+    row_t row_raddr;
+    row_t row_waddr;
+    row_bits_t row_wdata;
+    row_bits_t row_wmask;
     bank_t bank_sel;
     bank_t bank_sel_q;
-
-    logic [RowCouples-1:0][DecWidth-1:0] bank_rdata;
 
     assign loading      = (half_state[half] == ALC_HALF_LOADING) && (load_ptr == 1'(half));
     assign decoding     = (half_state[half] == ALC_HALF_DECODING);
@@ -484,34 +486,36 @@ module alc_core
     assign dec_we     = decoding && wb_valid_q;
     assign crc_access = decoding && crc_rd;
     assign nat_raddr  = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
-    assign bank_row   = crc_access ? crc_row : row_t'(nat_raddr >> BankWidth);
+    assign row_re     = crc_access || dec_we || drain_access;
+    assign row_waddr  = row_t'(addr_t'(wb_meta_q.addr) >> BankWidth);
     assign bank_sel   = bank_t'(nat_raddr);
 
-    for (genvar bank = 0; bank < RowCouples; bank++) begin : g_bank
-      logic bank_re;
-      logic bank_we;
+    // The CRC row is the read address whenever the decoding half has no
+    // write, which keeps the late start of the pass off the address path.
+    // The row counter rests at zero between passes.
+    assign row_raddr  = (decoding && !wb_valid_q) ? crc_row : row_t'(nat_raddr >> BankWidth);
 
-      assign bank_re = crc_access || ((dec_we || drain_access) && (bank_sel == bank_t'(bank)));
-      assign bank_we = dec_we && (bank_t'(wb_meta_q.addr) == bank_t'(bank));
-
-      alc_ram_1r1w #(
-        .DEPTH(RowDepth),
-        .WIDTH(DecWidth)
-      ) u_nat_dec_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (bank_re),
-        .raddr_i(bank_row),
-        .rdata_o(bank_rdata[bank]),
-        .we_i   (bank_we),
-        .waddr_i(row_t'(addr_t'(wb_meta_q.addr) >> BankWidth)),
-        .wdata_i(wb_bits_q)
-      );
-
-      // CRC order is A then B of each couple
-      assign row_rdata[half][2*bank]   = bank_rdata[bank][1];
-      assign row_rdata[half][2*bank+1] = bank_rdata[bank][0];
+    // A row holds couple 8r + b at bits 2b (A) and 2b + 1 (B), which is
+    // the CRC order, and each write touches its couple's two bits only.
+    for (genvar bank = 0; bank < RowCouples; bank++) begin : g_lane
+      assign row_wdata[2*bank+:2] = {wb_bits_q[0], wb_bits_q[1]};
+      assign row_wmask[2*bank+:2] = {2{bank_t'(wb_meta_q.addr) == bank_t'(bank)}};
     end
+
+    alc_ram_1r1w #(
+      .DEPTH(RowDepth),
+      .WIDTH(2 * RowCouples)
+    ) u_nat_dec_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (row_re),
+      .raddr_i(row_raddr),
+      .rdata_o(row_rdata[half]),
+      .we_i   (dec_we),
+      .waddr_i(row_waddr),
+      .wdata_i(row_wdata),
+      .wmask_i(row_wmask)
+    );
 
     always_ff @(posedge clk_i) begin
       if (dec_we || drain_access) begin
@@ -519,7 +523,7 @@ module alc_core
       end
     end
 
-    assign nat_rdata[half] = bank_rdata[bank_sel_q];
+    assign nat_rdata[half] = {row_rdata[half][2*bank_sel_q], row_rdata[half][2*bank_sel_q+1]};
 
     alc_ram_1r1w #(
       .DEPTH(MAX_COUPLES),
@@ -558,6 +562,7 @@ module alc_core
   ) u_crc_pass (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
+    .setup_i(hi_start && zero_apr),
     .start_i(crc_start),
     .stop_i (crc_stop),
     .n_i    (dec_ctx.n_couples),
