@@ -200,6 +200,21 @@ reference held.
 5. alc_core
 ===========
 
+Each context port of alc_core carries only the fields that its units read,
+and every other field is zero. The tag is present on all three.
+
+.. list-table:: Context fields per port
+   :header-rows: 1
+
+   * - port
+     - fields besides the tag
+   * - load_ctx_o
+     - n_couples, llr_width, lsb_scale, replicas, llr_addr, mask
+   * - dec_ctx_o
+     - ring, slot, n_couples, iterations, es_mode, code, perm, scale, crc
+   * - drain_ctx_o
+     - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code, perm, mask, circ_row, crc
+
 5.1 Loading (towards alc_derm)
 ------------------------------
 
