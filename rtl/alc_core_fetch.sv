@@ -46,7 +46,10 @@ module alc_core_fetch
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned QueueDepth = 4;
+  // A step reaches the queue two cycles after its issue, and the credit
+  // counts the queue and the stage but not a pop in the same cycle, so three
+  // entries sustain one step per cycle.
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned StepWidth = $bits(alc_step_in_t) + $bits(alc_step_meta_t);
 
