@@ -4,8 +4,9 @@
 
 `include "alc_assert.svh"
 
-// The register is kept left-aligned in 32 bits, so every length from 0 to 32
-// shares one update with the feedback taken from bit 31.
+// The register is kept right-aligned in the configured length L, with the
+// feedback taken from bit L - 1, so the value needs no alignment shift on
+// load or on output.
 module alc_crc
   import alc_pkg::*;
 #(
@@ -23,24 +24,34 @@ module alc_crc
   output logic                          pass_o
 );
 
-  logic [    ALC_CRC_W-1:0] reg_q;
-  logic [    ALC_CRC_W-1:0] reg_d;
-  logic [    ALC_CRC_W-1:0] poly_q;
+  typedef logic [ALC_CRC_W-1:0] crc_t;
+
+  crc_t                     reg_q;
+  crc_t                     reg_d;
+  crc_t                     poly_q;
   logic [ALC_CRC_LEN_W-1:0] len_q;
-  logic [ALC_CRC_LEN_W-1:0] pad;
+  crc_t                     keep;
+  crc_t                     top;
 
-  assign pad = ALC_CRC_LEN_W'(ALC_CRC_W) - cfg_i.len;
-
-  // unrolled steps, first bit in data_i[0]
+  // length masks
   always_comb begin
-    logic [ALC_CRC_W-1:0] value;
-    logic                 feedback;
+    for (int unsigned bit_index = 0; bit_index < ALC_CRC_W; bit_index++) begin
+      keep[bit_index] = (bit_index < int'(len_q));
+      top[bit_index]  = (bit_index + 1 == int'(len_q));
+    end
+  end
+
+  // Unrolled steps, first bit in data_i[0]. Bits above L fill with
+  // shifted-out values. Nothing below reads them, and the outputs clear them.
+  always_comb begin
+    crc_t value;
+    logic feedback;
     value    = reg_q;
     feedback = 1'b0;
     for (int unsigned bit_index = 0; bit_index < BITS; bit_index++) begin
       if (bit_index < int'(count_i)) begin
-        feedback = data_i[bit_index] ^ value[ALC_CRC_W-1];
-        value    = {value[ALC_CRC_W-2:0], 1'b0};
+        feedback = data_i[bit_index] ^ ((value & top) != '0);
+        value    = value << 1;
         if (feedback) begin
           value = value ^ poly_q;
         end
@@ -55,16 +66,16 @@ module alc_crc
       poly_q <= '0;
       len_q  <= '0;
     end else if (start_i) begin
-      reg_q  <= cfg_i.init << pad;
-      poly_q <= cfg_i.poly << pad;
+      reg_q  <= cfg_i.init;
+      poly_q <= cfg_i.poly;
       len_q  <= cfg_i.len;
     end else if (valid_i) begin
       reg_q <= reg_d;
     end
   end
 
-  assign crc_o  = reg_q >> (ALC_CRC_LEN_W'(ALC_CRC_W) - len_q);
-  assign pass_o = (reg_q == '0);
+  assign crc_o  = reg_q & keep;
+  assign pass_o = ((reg_q & keep) == '0);
 
   `ALC_ASSERT_IMPLY(a_crc_len_range, start_i, cfg_i.len <= ALC_CRC_LEN_W'(ALC_CRC_W))
   `ALC_ASSERT_IMPLY(a_crc_count_range, valid_i, count_i <= CountWidth'(BITS))
