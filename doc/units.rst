@@ -32,7 +32,9 @@ contains its own alc_perm.
 
 Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_ram_1rw,
 alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
-alc_ram_1rw or alc_ram_1r1w instance.
+alc_ram_1rw or alc_ram_1r1w instance. alc_ram_1r1w has a write bit mask
+(wmask_i, all ones when left open), through which alc_core writes one couple
+into a decision row of eight.
 
 Every port below uses the types of alc_pkg. A valid/ready pair transfers when
 both are high, and valid, once high, stays high with stable payload until the

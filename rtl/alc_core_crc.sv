@@ -185,6 +185,7 @@ module alc_core_crc
   // adds table entry k - 1 - j for every set bit 31 - j, so the update is
   // one level of selects and a 17-input exclusive-or per bit.
   crc_t               reg_q;
+  logic               pass_q;
   crc_t               reg_d;
   crc_t               merged;
   crc_t               shifted;
@@ -215,13 +216,18 @@ module alc_core_crc
     end
   end
 
+  // The verdict is registered with the register itself, which keeps the
+  // zero test off the cancel path into the SISO and the decision RAMs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reg_q <= '0;
+      reg_q  <= '0;
+      pass_q <= 1'b0;
     end else if (start_i) begin
-      reg_q <= init_q;
+      reg_q  <= init_q;
+      pass_q <= 1'b0;
     end else if (data_valid_q) begin
-      reg_q <= reg_d;
+      reg_q  <= reg_d;
+      pass_q <= (reg_d == '0);
     end
   end
 
@@ -230,7 +236,7 @@ module alc_core_crc
   assign busy_o = run_q || read_valid_q || data_valid_q || done_q;
   assign hold_o = start_i || run_q || read_valid_q || data_valid_q;
   assign done_o = done_q;
-  assign pass_o = (reg_q == '0) && enabled_q;
+  assign pass_o = pass_q && enabled_q;
 
   // ==========================================================================
   // Assertions
