@@ -95,7 +95,7 @@ module alc_core_crc
 
   // Row 0 is read in the start cycle, which the caller issues only once
   // every decision write has landed. The row counter returns to zero after
-  // every pass, so the bank address comes straight from a flop.
+  // every pass, so the row address comes straight from a flop.
   logic                      run_q;
   logic                      reading;
   logic       [RowWidth-1:0] row_q;
