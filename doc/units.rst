@@ -32,7 +32,9 @@ contains its own alc_perm.
 
 Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_ram_1rw,
 alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
-alc_ram_1rw or alc_ram_1r1w instance.
+alc_ram_1rw or alc_ram_1r1w instance. alc_ram_1r1w has a write bit mask
+(wmask_i, all ones when left open), through which alc_core writes one couple
+into a decision row of eight.
 
 Every port below uses the types of alc_pkg. A valid/ready pair transfers when
 both are high, and valid, once high, stays high with stable payload until the
@@ -203,6 +205,21 @@ reference held.
 
 5. alc_core
 ===========
+
+Each context port of alc_core carries only the fields that its units read,
+and every other field is zero. The tag is present on all three.
+
+.. list-table:: Context fields per port
+   :header-rows: 1
+
+   * - port
+     - fields besides the tag
+   * - load_ctx_o
+     - n_couples, llr_width, lsb_scale, replicas, llr_addr, mask
+   * - dec_ctx_o
+     - ring, slot, n_couples, iterations, es_mode, code, perm, scale, crc
+   * - drain_ctx_o
+     - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code, perm, mask, circ_row, crc
 
 5.1 Loading (towards alc_derm)
 ------------------------------
