@@ -9,9 +9,7 @@ module alc_ext
 (
   input  logic                             clk_i,
   input  logic                             rst_ni,
-  input  logic           [            2:0] fb_taps_i,
-  input  logic           [            3:0] y_taps_i,
-  input  logic           [            3:0] w_taps_i,
+  input  alc_trellis_t                     trellis_i,
   input  logic           [ALC_SCALE_W-1:0] scale_i,
   input  logic                             valid_i,
   input  alc_metrics_t                     alpha_i,
@@ -25,6 +23,8 @@ module alc_ext
   localparam int unsigned NumInputs = 4;
   localparam int unsigned Stages = 6;
   localparam int unsigned SumWidth = ALC_CHAN_W + 2;
+  localparam int unsigned ParWidth = ALC_CHAN_W + 1;
+  localparam int unsigned PairCount = ALC_NUM_STATES / 2;
   localparam int unsigned PriorWidth = ALC_APR_W + 1;
   localparam int unsigned ScaledWidth = ALC_EXT_RAW_W + ALC_SCALE_W;
   localparam int unsigned RoundShift = 4;
@@ -33,6 +33,7 @@ module alc_ext
   typedef logic signed [ALC_METRIC_W-1:0] rel_t;
   typedef logic signed [ALC_APR_W-1:0] apr_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [ParWidth-1:0] par_t;
   typedef logic signed [PriorWidth-1:0] prior_t;
   typedef logic signed [ALC_CMETRIC_W-1:0] cmetric_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
@@ -55,15 +56,25 @@ module alc_ext
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] beta_rel_q;
   logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_q;
   logic           [     NumInputs-1:0][    SumWidth-1:0] sys_q;
-  alc_chan_t                                             par_y_q;
-  alc_chan_t                                             par_w_q;
+  logic           [     NumInputs-1:0][    ParWidth-1:0] par_q;
   alc_step_meta_t                                        meta1_q;
   logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_d;
   logic           [     NumInputs-1:0][    SumWidth-1:0] sys_d;
+  logic           [     NumInputs-1:0][    ParWidth-1:0] par_d;
 
+  // parity index p = 2Y + W
   always_comb begin
     apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
     sys_d = alc_sys_terms(step_i.a, step_i.b);
+    for (int p = 0; p < NumInputs; p++) begin
+      par_d[p] = '0;
+      if (p[1]) begin
+        par_d[p] = par_d[p] - par_t'(step_i.y);
+      end
+      if (p[0]) begin
+        par_d[p] = par_d[p] - par_t'(step_i.w);
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -74,38 +85,44 @@ module alc_ext
       end
       apr_q   <= apr_d;
       sys_q   <= sys_d;
-      par_y_q <= step_i.y;
-      par_w_q <= step_i.w;
+      par_q   <= par_d;
       meta1_q <= meta_i;
     end
   end
 
   // ==========================================================================
-  // Stage 2: couple metrics of the 32 transitions
+  // Stage 2: couple metrics of the 32 transitions, best of each state pair
   // ==========================================================================
 
-  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_q;
-  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_q;
-  alc_step_meta_t                                                        meta2_q;
-  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_d;
-  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_d;
+  logic           [NumInputs-1:0][ PairCount-1:0][ALC_CMETRIC_W-1:0] pair_q;
+  logic           [NumInputs-1:0][PriorWidth-1:0]                    prior_q;
+  alc_step_meta_t                                                    meta2_q;
+  logic           [NumInputs-1:0][ PairCount-1:0][ALC_CMETRIC_W-1:0] pair_d;
+  logic           [NumInputs-1:0][PriorWidth-1:0]                    prior_d;
 
+  // The next state of input z = 2A + B from state s differs from the other
+  // input with the same B only in its first bit t, and that bit follows from
+  // the A of the t = 0 entry.
   always_comb begin
-    logic     [ALC_STATE_W-1:0] next;
-    cmetric_t                   par;
+    logic [ALC_STATE_W-1:0] next;
+    logic                   bit_b;
+    logic                   bit_t;
+    logic                   bit_y;
+    logic                   bit_w;
+    cmetric_t               couple [ALC_NUM_STATES];
 
     for (int z = 0; z < NumInputs; z++) begin
+      bit_b = z[0];
       for (int s = 0; s < ALC_NUM_STATES; s++) begin
-        next = alc_next_state(ALC_STATE_W'(s), 2'(z), fb_taps_i);
-        par  = '0;
-        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, y_taps_i)) begin
-          par = par - cmetric_t'(par_y_q);
-        end
-        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, w_taps_i)) begin
-          par = par - cmetric_t'(par_w_q);
-        end
-        couple_d[z][s] = cmetric_t'(rel_t'(alpha_rel_q[s])) + par +
-                         cmetric_t'(rel_t'(beta_rel_q[next]));
+        bit_t     = z[1] ^ trellis_i[s][bit_b][0].a;
+        bit_y     = trellis_i[s][bit_b][bit_t].y;
+        bit_w     = trellis_i[s][bit_b][bit_t].w;
+        next      = {bit_t, s[2] ^ bit_b, s[1] ^ bit_b};
+        couple[s] = cmetric_t'(rel_t'(alpha_rel_q[s])) + cmetric_t'(par_t'(par_q[{bit_y, bit_w}])) +
+                    cmetric_t'(rel_t'(beta_rel_q[next]));
+      end
+      for (int p = 0; p < PairCount; p++) begin
+        pair_d[z][p] = (couple[2*p] > couple[2*p+1]) ? couple[2*p] : couple[2*p+1];
       end
       prior_d[z] = prior_t'(apr_t'(apr_q[z])) + prior_t'(sum_t'(sys_q[z]));
     end
@@ -113,9 +130,9 @@ module alc_ext
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      couple_q <= couple_d;
-      prior_q  <= prior_d;
-      meta2_q  <= meta1_q;
+      pair_q  <= pair_d;
+      prior_q <= prior_d;
+      meta2_q <= meta1_q;
     end
   end
 
@@ -129,21 +146,14 @@ module alc_ext
   logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_d;
 
   always_comb begin
-    cmetric_t level1  [4];
-    cmetric_t level2  [2];
-    cmetric_t value_a;
-    cmetric_t value_b;
+    cmetric_t level [2];
 
     for (int z = 0; z < NumInputs; z++) begin
-      for (int p = 0; p < 4; p++) begin
-        value_a   = cmetric_t'(couple_q[z][2*p]);
-        value_b   = cmetric_t'(couple_q[z][2*p+1]);
-        level1[p] = (value_a > value_b) ? value_a : value_b;
-      end
       for (int p = 0; p < 2; p++) begin
-        level2[p] = (level1[2*p] > level1[2*p+1]) ? level1[2*p] : level1[2*p+1];
+        level[p] = (cmetric_t'(pair_q[z][2*p]) > cmetric_t'(pair_q[z][2*p+1])) ?
+                   cmetric_t'(pair_q[z][2*p]) : cmetric_t'(pair_q[z][2*p+1]);
       end
-      best_d[z] = (level2[0] > level2[1]) ? level2[0] : level2[1];
+      best_d[z] = (level[0] > level[1]) ? level[0] : level[1];
     end
   end
 

@@ -503,4 +503,39 @@ package alc_pkg;
     return (taps[0] & t) ^ (taps[1] & state[2]) ^ (taps[2] & state[1]) ^ (taps[3] & state[0]);
   endfunction
 
+  // branch selection of one transition: input A and the two parity bits
+  typedef struct packed {
+    logic a;
+    logic y;
+    logic w;
+  } alc_branch_t;
+
+  // indexed by source state, input B and the first bit t of the next state
+  typedef alc_branch_t [ALC_NUM_STATES-1:0][1:0][1:0] alc_trellis_t;
+
+  // Every transition keeps its source and next state whatever the taps, so
+  // only its input A and parity bits are looked up here.
+  function automatic alc_trellis_t alc_trellis_table(input logic [2:0] fb_taps,
+                                                     input logic [3:0] y_taps,
+                                                     input logic [3:0] w_taps);
+    alc_trellis_t table_out;
+    logic [2:0]   state;
+    logic [1:0]   couple;
+    logic         a;
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int t = 0; t < 2; t++) begin
+          state  = 3'(s);
+          a      = 1'(t) ^ 1'(b) ^ (fb_taps[0] & state[2]) ^ (fb_taps[1] & state[1]) ^
+                   (fb_taps[2] & state[0]);
+          couple = {a, 1'(b)};
+          table_out[s][b][t].a = a;
+          table_out[s][b][t].y = alc_parity(state, couple, fb_taps, y_taps);
+          table_out[s][b][t].w = alc_parity(state, couple, fb_taps, w_taps);
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
 endpackage

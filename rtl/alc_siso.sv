@@ -9,7 +9,8 @@ module alc_siso
 (
   input  logic           clk_i,
   input  logic           rst_ni,
-  // Only the taps are read here. The window and prologue come with hi_cfg_i.
+  // Only the taps are read here, at hi_start_i. The window and prologue come
+  // with hi_cfg_i.
   // verilator lint_off UNUSEDSIGNAL
   input  alc_code_t      code_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -31,9 +32,11 @@ module alc_siso
   localparam int unsigned OffsetWidth = $clog2(ALC_MAX_WINDOW);
   localparam int unsigned WindowWidth = $clog2(ALC_MAX_WINDOWS) + 1;
   localparam int unsigned HeadWidth = $clog2(ALC_MAX_PROLOGUE);
-  localparam int unsigned HeadCountW = HeadWidth + 1;
   localparam int unsigned BoundDepth = 2 * ALC_MAX_WINDOWS;
-  localparam int unsigned FifoDepth = 16;
+  // A credit is held from the backward issue until the FIFO pops the
+  // result, ten cycles when out_ready_i stays high, so eleven entries keep
+  // the backward pass at one step per clock.
+  localparam int unsigned FifoDepth = 11;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned CreditWidth = FifoCountW + 1;
   localparam int unsigned FlushCycles = 7;
@@ -65,12 +68,14 @@ module alc_siso
   offset_t                   last_off_q;
   offset_t                   full_off;
   logic                      hi_done_q;
+  alc_trellis_t              trellis_q;
 
   logic    [ALC_COUNT_W-1:0] n_minus_one;
   window_t                   last_win_d;
   offset_t                   last_off_d;
   offset_t                   full_off_d;
   logic    [  HeadWidth-1:0] acq_pos_d;
+  logic    [ALC_COUNT_W-1:0] pro_pos_d;
   logic                      acq_needed;
   logic                      flush_q;
   logic                      flushing;
@@ -98,6 +103,16 @@ module alc_siso
     acq_pos_d = HeadWidth'(top);
   end
 
+  // first forward prologue position (N - Lp) mod N
+  always_comb begin
+    logic [ALC_COUNT_W-1:0] lead;
+    lead = hi_cfg_i.n_couples - ALC_COUNT_W'(hi_cfg_i.prologue);
+    if (ALC_COUNT_W'(hi_cfg_i.prologue) > hi_cfg_i.n_couples) begin
+      lead = lead + hi_cfg_i.n_couples;
+    end
+    pro_pos_d = lead;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec2_q     <= 1'b0;
@@ -107,6 +122,7 @@ module alc_siso
       scale_q    <= '0;
       last_win_q <= '0;
       last_off_q <= '0;
+      trellis_q  <= '0;
     end else if (hi_start_i) begin
       dec2_q     <= hi_cfg_i.dec2;
       first_q    <= hi_cfg_i.first;
@@ -115,6 +131,7 @@ module alc_siso
       scale_q    <= hi_cfg_i.scale;
       last_win_q <= last_win_d;
       last_off_q <= last_off_d;
+      trellis_q  <= alc_trellis_table(code_i.fb_taps, code_i.y_taps, code_i.w_taps);
     end
   end
 
@@ -124,6 +141,8 @@ module alc_siso
 
   logic    [            6:0] fwd_pro_q;
   logic    [ALC_COUNT_W-1:0] fwd_pos_q;
+  logic    [ALC_COUNT_W-1:0] pro_pos_q;
+  logic    [ALC_COUNT_W-1:0] head_pos;
   window_t                   fwd_win_q;
   offset_t                   fwd_off_q;
   window_t                   fwd_done_win_q;
@@ -156,17 +175,20 @@ module alc_siso
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_pro_q <= '0;
+      pro_pos_q <= '0;
       fwd_pos_q <= '0;
       fwd_win_q <= '0;
       fwd_off_q <= '0;
     end else if (hi_start_i) begin
       fwd_pro_q <= hi_cfg_i.first ? hi_cfg_i.prologue : '0;
+      pro_pos_q <= pro_pos_d;
       fwd_pos_q <= '0;
       fwd_win_q <= '0;
       fwd_off_q <= '0;
     end else if (accept) begin
       if (fwd_pro_q != '0) begin
         fwd_pro_q <= fwd_pro_q - 1'b1;
+        pro_pos_q <= (pro_pos_q == (n_q - 1'b1)) ? '0 : pro_pos_q + 1'b1;
       end else begin
         fwd_pos_q <= fwd_pos_q + 1'b1;
         if (fwd_win_end) begin
@@ -178,6 +200,11 @@ module alc_siso
       end
     end
   end
+
+  // Prologue steps fill the head buffer as well as main-pass steps, so the
+  // backward acquisition can start before the main pass reaches Lp - 1. Both
+  // carry the same inputs for a position, so a rewrite does not change it.
+  assign head_pos = (fwd_pro_q != '0) ? pro_pos_q : fwd_pos_q;
 
   // forward step pipeline
   logic                           fa_valid_q;
@@ -208,7 +235,7 @@ module alc_siso
       fb_last_q    <= 1'b0;
     end else begin
       fa_valid_q   <= main_accept;
-      fa_head_q    <= main_accept && (fwd_pos_q < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
+      fa_head_q    <= accept && (head_pos < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
       fa_win_end_q <= main_accept && fwd_win_end;
       fa_last_q    <= main_accept && fwd_at_last;
       fb_valid_q   <= fa_valid_q;
@@ -220,7 +247,7 @@ module alc_siso
   always_ff @(posedge clk_i) begin
     fa_bank_q      <= fwd_win_q[0];
     fa_addr_q      <= fwd_win_q[1] ? (fwd_off_q ^ full_off) : fwd_off_q;
-    fa_head_addr_q <= HeadWidth'(fwd_pos_q);
+    fa_head_addr_q <= HeadWidth'(head_pos);
     fa_step_q      <= in_step_i;
     fa_meta_q      <= in_meta_i;
     fb_bank_q      <= fa_bank_q;
@@ -287,9 +314,7 @@ module alc_siso
   ) u_fwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (accept),
     .step_i        (in_step_i),
     .load_i        (hi_start_i),
@@ -337,7 +362,7 @@ module alc_siso
   // Head buffer and backward acquisition
   // ==========================================================================
 
-  logic         [HeadCountW-1:0] head_count_q;
+  logic         [ALC_MAX_PROLOGUE-1:0] head_stored_q;
   logic                          acq_run_q;
   logic                          acq_done_q;
   logic         [           6:0] acq_left_q;
@@ -351,11 +376,11 @@ module alc_siso
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_count_q <= '0;
+      head_stored_q <= '0;
     end else if (hi_start_i) begin
-      head_count_q <= '0;
+      head_stored_q <= '0;
     end else if (fa_head_q) begin
-      head_count_q <= head_count_q + 1'b1;
+      head_stored_q[fa_head_addr_q] <= 1'b1;
     end
   end
 
@@ -373,8 +398,8 @@ module alc_siso
     .wdata_i(fa_step_q)
   );
 
-  // each position is read once the main pass has stored it
-  assign acq_issue = acq_run_q && (acq_left_q != '0) && (HeadCountW'(acq_pos_q) < head_count_q);
+  // each position is read once a prologue or main-pass step has stored it
+  assign acq_issue = acq_run_q && (acq_left_q != '0) && head_stored_q[acq_pos_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,9 +437,7 @@ module alc_siso
   ) u_acq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (acq_valid_q[0]),
     .step_i        (head_rdata),
     .load_i        (hi_start_i),
@@ -607,9 +630,7 @@ module alc_siso
   ) u_bwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (b1_valid_q),
     .step_i        (b1_word.step),
     .load_i        (b2_fresh_q),
@@ -626,9 +647,7 @@ module alc_siso
   alc_ext u_ext (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .fb_taps_i(code_i.fb_taps),
-    .y_taps_i (code_i.y_taps),
-    .w_taps_i (code_i.w_taps),
+    .trellis_i(trellis_q),
     .scale_i  (scale_q),
     .valid_i  (b3_valid_q),
     .alpha_i  (b3_word_q.alpha),

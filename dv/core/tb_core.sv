@@ -416,6 +416,48 @@ module tb_core;
   endfunction
 
   // ==========================================================================
+  // Half-iteration cycle bound
+  // ==========================================================================
+
+  localparam int unsigned CycleMargin = 24;
+
+  function automatic void jobs_cycles();
+    core_job job;
+
+    job = new_job("cycles_n48", 48, 32, 64, 2);
+    job.set_dvbrcs(24, 0, 24, 11);
+    add_job(job);
+
+    job = new_job("cycles_n64", 64, 32, 64, 2);
+    job.random_code(env.rng);
+    job.random_perm(env.rng);
+    job.random_scale(env.rng);
+    add_job(job);
+
+    job = new_job("cycles_n752", 752, 32, 64, 2);
+    job.set_dvbrcs(376, 224, 600, 19);
+    add_job(job);
+  endfunction
+
+  // The first half-iteration of each decoder also runs both prologues.
+  function automatic void check_cycles();
+    foreach (env.jobs[i]) begin
+      core_job job;
+      job = env.jobs[i];
+      for (int h = 1; h <= job.half_iters; h++) begin
+        int allowed;
+        allowed = job.n + job.window + ((h <= 2) ? job.prologue : 0) + int'(CycleMargin);
+        $display("cycles: %s N %0d W %0d Lp %0d half-iteration %0d, %0d cycles, %0d allowed",
+                 job.name, job.n, job.window, job.prologue, h, job.hi_cycles[h], allowed);
+        if (job.hi_cycles[h] <= 0 || job.hi_cycles[h] > allowed) begin
+          env.fail($sformatf("%s: half-iteration %0d took %0d cycles, bound %0d", job.name, h,
+                             job.hi_cycles[h], allowed));
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -440,6 +482,8 @@ module tb_core;
     end else if (test == "large") begin
       jobs_large();
       env.trace_cycles = 1'b1;
+    end else if (test == "cycles") begin
+      jobs_cycles();
     end else if (test == "reset") begin
       // reset in mid-traffic, then a fresh job list on the same core
       core_env first;
@@ -473,6 +517,9 @@ module tb_core;
       if (env.cancels == 0) begin
         env.fail("no half-iteration was cancelled");
       end
+    end
+    if (test == "cycles") begin
+      check_cycles();
     end
     if (test == "abort") begin
       alc_half_state_e states[5] = '{ALC_HALF_LOADING, ALC_HALF_READY, ALC_HALF_DECODING,

@@ -30,10 +30,11 @@ test-core:
 	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \
 	           "c512/tb_core +test=reset +seed=4" \
 	           "c512/tb_core +test=crc +seed=5" "c512/tb_core +test=abort +seed=6" \
-	           "c2048/tb_core +test=large +seed=3" "c2048/tb_core +test=crc +seed=9"; do \
+	           "c2048/tb_core +test=large +seed=3" "c2048/tb_core +test=crc +seed=9" \
+	           "c2048/tb_core +test=cycles +seed=7"; do \
 	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
 	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|aborts|[0-9]+ jobs passed)' $$log; \
+	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|cycles|aborts|[0-9]+ jobs passed)' $$log; \
 	  else \
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
 	  fi; \

@@ -23,9 +23,7 @@ module tb_acs_spread;
   ) dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
-    .fb_taps_i     (3'b101),
-    .y_taps_i      (4'b1101),
-    .w_taps_i      (4'b1001),
+    .trellis_i     (alc_trellis_table(3'b101, 4'b1101, 4'b1001)),
     .step_valid_i  (step_valid),
     .step_i        (step),
     .load_i        (load),

@@ -389,7 +389,6 @@ module tb_siso_random (
       int    scale = rnd_range(0, 31);
       int    start;
       int    spent;
-      int    lastlen;
       int    bound;
       string note;
 
@@ -427,12 +426,7 @@ module tb_siso_random (
       while (!done_seen) @(negedge clk);
       spent   = cycle - start;
 
-      lastlen = job.n - ((job.n - 1) / job.window) * job.window;
       bound   = job.n + job.window + DoneMargin + (first ? job.prologue : 0);
-      // acquisition that must wait for the whole circle
-      if (first && (2 * job.prologue + job.n + lastlen + DoneMargin > bound)) begin
-        bound = 2 * job.prologue + job.n + lastlen + DoneMargin;
-      end
       note = (job.in_gap == 0 && job.out_stall == 0) ? "" : " (with back-pressure)";
       $display("job %0d h=%0d dec%0d n=%0d w=%0d lp=%0d first=%0d: %0d cycles, n+w+lp=%0d, d=%0d%s",
                index, h, dec2 + 1, job.n, job.window, job.prologue, first, spent,
