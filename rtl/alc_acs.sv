@@ -7,7 +7,8 @@
 module alc_acs
   import alc_pkg::*;
 #(
-  parameter bit BACKWARD = 1'b0
+  parameter bit BACKWARD    = 1'b0,
+  parameter bit SHARE_TERMS = 1'b0
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
@@ -18,7 +19,9 @@ module alc_acs
   input  alc_metrics_t load_metrics_i,
   output logic         apply_o,
   output alc_metrics_t metrics_o,
-  output alc_metrics_t result_o
+  output alc_metrics_t result_o,
+  output alc_apr_vec_t prior_o,
+  output alc_par_vec_t par_o
 );
 
   localparam int unsigned NumInputs = 4;
@@ -35,14 +38,11 @@ module alc_acs
   // Branch metric stage 1: a-priori vector, systematic and parity terms
   // ==========================================================================
 
-  // Each branch metric is split into a term of the input couple z and a term
-  // of the parity pair. Only these eight values are formed per step, and
-  // every transition picks one of each in the recursion loop.
-  logic                                 stage1_valid_q;
-  logic [NumInputs-1:0][ALC_APR_W-1:0]  apr_q;
-  logic [NumInputs-1:0][ SysWidth-1:0]  sys_q;
-  logic [NumInputs-1:0][ ParWidth-1:0]  par_d;
-  logic [NumInputs-1:0][ ParWidth-1:0]  par_q;
+  logic                                stage1_valid_q;
+  logic [NumInputs-1:0][ALC_APR_W-1:0] apr_q;
+  logic [NumInputs-1:0][ SysWidth-1:0] sys_q;
+  logic [NumInputs-1:0][ ParWidth-1:0] par_d;
+  logic [NumInputs-1:0][ ParWidth-1:0] par_q;
 
   // parity index p = 2Y + W
   always_comb begin
@@ -74,32 +74,7 @@ module alc_acs
   end
 
   // ==========================================================================
-  // Branch metric stage 2: couple terms
-  // ==========================================================================
-
-  logic                                stage2_valid_q;
-  logic [NumInputs-1:0][ALC_APR_W-1:0] prior_q;
-  logic [NumInputs-1:0][ ParWidth-1:0] par2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage2_valid_q <= 1'b0;
-    end else begin
-      stage2_valid_q <= stage1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage1_valid_q) begin
-      for (int z = 0; z < NumInputs; z++) begin
-        prior_q[z] <= apr_t'(apr_q[z]) + apr_t'(sys_t'(sys_q[z]));
-      end
-      par2_q <= par_q;
-    end
-  end
-
-  // ==========================================================================
-  // Recursion loop: add, compare, select
+  // Branch metric stage 2: one gamma per candidate of each state
   // ==========================================================================
 
   // Candidate c = 2B + x of state s uses a fixed neighbour whatever the taps.
@@ -117,22 +92,26 @@ module alc_acs
     return {s[1] ^ bit_b, s[0] ^ bit_b, bit_x};
   endfunction
 
-  // larger of two metrics modulo 2048, the first on ties
-  function automatic metric_t max_mod(input metric_t first, input metric_t second);
-    metric_t diff;
-    diff = first - second;
-    return diff[ALC_METRIC_W-1] ? second : first;
-  endfunction
-
-  alc_metrics_t                                           metrics_q;
-  alc_metrics_t                                           result;
-  logic         [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_METRIC_W-1:0] cand;
+  // The 16 distinct branch metrics (input z, parity index p) are formed once,
+  // and every candidate picks its own through the per-job trellis table.
+  logic                                                    stage2_valid_q;
+  logic [     NumInputs-1:0][ALC_APR_W-1:0]                prior;
+  logic [     NumInputs-1:0][NumInputs-1:0][ALC_APR_W-1:0] distinct;
+  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_d;
+  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_q;
 
   always_comb begin
     alc_branch_t            branch;
     logic [ALC_STATE_W-1:0] source;
     logic                   bit_b;
     logic                   bit_t;
+
+    for (int z = 0; z < NumInputs; z++) begin
+      prior[z] = apr_t'(apr_q[z]) + apr_t'(sys_t'(sys_q[z]));
+      for (int p = 0; p < NumInputs; p++) begin
+        distinct[z][p] = apr_t'(prior[z]) + apr_t'(par_t'(par_q[p]));
+      end
+    end
 
     for (int s = 0; s < ALC_NUM_STATES; s++) begin
       for (int c = 0; c < NumInputs; c++) begin
@@ -144,12 +123,93 @@ module alc_acs
           source = neighbour(ALC_STATE_W'(s), 2'(c));
           bit_t  = s[2];
         end
-        branch = trellis_i[source][bit_b][bit_t];
-        cand[s][c] = metrics_q[neighbour(ALC_STATE_W'(s), 2'(c))] +
-            metric_t'(apr_t'(prior_q[{branch.a, bit_b}])) +
-            metric_t'(par_t'(par2_q[{branch.y, branch.w}]));
+        branch        = trellis_i[source][bit_b][bit_t];
+        gamma_d[s][c] = distinct[{branch.a, bit_b}][{branch.y, branch.w}];
       end
-      result[s] = max_mod(max_mod(cand[s][0], cand[s][1]), max_mod(cand[s][2], cand[s][3]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage1_valid_q) begin
+      gamma_q <= gamma_d;
+    end
+  end
+
+  // The backward recursion hands its couple and parity terms to alc_ext,
+  // which needs them in the cycle the step is applied here.
+  if (SHARE_TERMS) begin : g_share
+    logic [NumInputs-1:0][ALC_APR_W-1:0] prior_q;
+    logic [NumInputs-1:0][ ParWidth-1:0] par2_q;
+
+    always_ff @(posedge clk_i) begin
+      if (stage1_valid_q) begin
+        prior_q <= prior;
+        par2_q  <= par_q;
+      end
+    end
+
+    assign prior_o = prior_q;
+    assign par_o   = par2_q;
+  end else begin : g_no_share
+    assign prior_o = '0;
+    assign par_o   = '0;
+  end
+
+  // ==========================================================================
+  // Recursion loop: add, compare, select
+  // ==========================================================================
+
+  alc_metrics_t                                                       metrics_q;
+  alc_metrics_t                                                       result;
+  logic         [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_METRIC_W-1:0] cand;
+  logic         [ALC_NUM_STATES-1:0][NumInputs-1:0]                   select;
+
+  always_comb begin
+    logic [ALC_METRIC_W-1:0] diff;
+    logic                    geq  [NumInputs][NumInputs];
+
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int c = 0; c < NumInputs; c++) begin
+        cand[s][c] = metrics_q[neighbour(ALC_STATE_W'(s), 2'(c))] +
+            metric_t'(apr_t'(gamma_q[s][c]));
+      end
+
+      for (int c = 0; c < NumInputs; c++) begin
+        for (int d = 0; d < NumInputs; d++) begin
+          geq[c][d] = 1'b1;
+        end
+      end
+      for (int c = 0; c < NumInputs; c++) begin
+        for (int d = c + 1; d < NumInputs; d++) begin
+          diff      = cand[s][c] - cand[s][d];
+          geq[c][d] = !diff[ALC_METRIC_W-1];
+        end
+      end
+
+      // lowest candidate wins ties, which keeps the select one-hot
+      for (int c = 0; c < NumInputs; c++) begin
+        select[s][c] = 1'b1;
+        for (int d = 0; d < NumInputs; d++) begin
+          if (d < c) begin
+            select[s][c] = select[s][c] & !geq[d][c];
+          end else if (d > c) begin
+            select[s][c] = select[s][c] & geq[c][d];
+          end
+        end
+      end
+
+      result[s] = '0;
+      for (int c = 0; c < NumInputs; c++) begin
+        result[s] = result[s] | ({ALC_METRIC_W{select[s][c]}} & cand[s][c]);
+      end
     end
   end
 
@@ -176,13 +236,11 @@ module alc_acs
 
 `ifndef SYNTHESIS
   // Span of each candidate set, measured from candidate 0. A set that spans
-  // 1,024 or more either shows a larger span here or leaves the selected
-  // candidate below another one.
+  // 1,024 or more either shows a larger span here or leaves no winner.
   logic spread_ok;
 
   always_comb begin
     logic signed [ALC_METRIC_W-1:0] offset;
-    metric_t                        margin;
     int                             low;
     int                             high;
 
@@ -195,21 +253,15 @@ module alc_acs
         low    = (int'(offset) < low) ? int'(offset) : low;
         high   = (int'(offset) > high) ? int'(offset) : high;
       end
-      if ((high - low) >= int'(ModHalf)) begin
+      if ((high - low) >= int'(ModHalf) || !$onehot(select[s])) begin
         spread_ok = 1'b0;
-      end
-      for (int c = 0; c < NumInputs; c++) begin
-        margin = result[s] - cand[s][c];
-        if (margin[ALC_METRIC_W-1]) begin
-          spread_ok = 1'b0;
-        end
       end
     end
   end
 
   `ALC_ASSERT_IMPLY(a_acs_spread, stage2_valid_q, spread_ok)
   `ALC_ASSERT_KNOWN(a_acs_apply_known, stage2_valid_q)
-  `ALC_ASSERT_IMPLY(a_acs_branch_known, stage2_valid_q, !$isunknown({prior_q, par2_q}))
+  `ALC_ASSERT_IMPLY(a_acs_gamma_known, stage2_valid_q, !$isunknown(gamma_q))
 `endif
 
 endmodule

@@ -14,7 +14,8 @@ module alc_ext
   input  logic                             valid_i,
   input  alc_metrics_t                     alpha_i,
   input  alc_metrics_t                     beta_i,
-  input  alc_step_in_t                     step_i,
+  input  alc_apr_vec_t                     prior_i,
+  input  alc_par_vec_t                     par_i,
   input  alc_step_meta_t                   meta_i,
   output logic                             valid_o,
   output alc_step_out_t                    out_o
@@ -22,19 +23,14 @@ module alc_ext
 
   localparam int unsigned NumInputs = 4;
   localparam int unsigned Stages = 6;
-  localparam int unsigned SumWidth = ALC_CHAN_W + 2;
   localparam int unsigned ParWidth = ALC_CHAN_W + 1;
-  localparam int unsigned PairCount = ALC_NUM_STATES / 2;
-  localparam int unsigned PriorWidth = ALC_APR_W + 1;
   localparam int unsigned ScaledWidth = ALC_EXT_RAW_W + ALC_SCALE_W;
   localparam int unsigned RoundShift = 4;
   localparam int unsigned RoundHalf = 1 << (RoundShift - 1);
 
   typedef logic signed [ALC_METRIC_W-1:0] rel_t;
   typedef logic signed [ALC_APR_W-1:0] apr_t;
-  typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [ParWidth-1:0] par_t;
-  typedef logic signed [PriorWidth-1:0] prior_t;
   typedef logic signed [ALC_CMETRIC_W-1:0] cmetric_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
 
@@ -49,33 +45,16 @@ module alc_ext
   end
 
   // ==========================================================================
-  // Stage 1: rebase on state 0, a-priori vector, systematic term
+  // Stage 1: rebase on state 0
   // ==========================================================================
 
+  // The couple and parity terms of the step are taken from the backward
+  // recursion, which holds them in the cycle of valid_i.
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] alpha_rel_q;
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] beta_rel_q;
-  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_q;
-  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_q;
+  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] prior1_q;
   logic           [     NumInputs-1:0][    ParWidth-1:0] par_q;
   alc_step_meta_t                                        meta1_q;
-  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_d;
-  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_d;
-  logic           [     NumInputs-1:0][    ParWidth-1:0] par_d;
-
-  // parity index p = 2Y + W
-  always_comb begin
-    apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
-    sys_d = alc_sys_terms(step_i.a, step_i.b);
-    for (int p = 0; p < NumInputs; p++) begin
-      par_d[p] = '0;
-      if (p[1]) begin
-        par_d[p] = par_d[p] - par_t'(step_i.y);
-      end
-      if (p[0]) begin
-        par_d[p] = par_d[p] - par_t'(step_i.w);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -83,22 +62,20 @@ module alc_ext
         alpha_rel_q[s] <= alpha_i[s] - alpha_i[0];
         beta_rel_q[s]  <= beta_i[s] - beta_i[0];
       end
-      apr_q   <= apr_d;
-      sys_q   <= sys_d;
-      par_q   <= par_d;
-      meta1_q <= meta_i;
+      prior1_q <= prior_i;
+      par_q    <= par_i;
+      meta1_q  <= meta_i;
     end
   end
 
   // ==========================================================================
-  // Stage 2: couple metrics of the 32 transitions, best of each state pair
+  // Stage 2: couple metrics of the 32 transitions
   // ==========================================================================
 
-  logic           [NumInputs-1:0][ PairCount-1:0][ALC_CMETRIC_W-1:0] pair_q;
-  logic           [NumInputs-1:0][PriorWidth-1:0]                    prior_q;
-  alc_step_meta_t                                                    meta2_q;
-  logic           [NumInputs-1:0][ PairCount-1:0][ALC_CMETRIC_W-1:0] pair_d;
-  logic           [NumInputs-1:0][PriorWidth-1:0]                    prior_d;
+  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_q;
+  logic           [NumInputs-1:0][     ALC_APR_W-1:0]                    prior_q;
+  alc_step_meta_t                                                        meta2_q;
+  logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_d;
 
   // The next state of input z = 2A + B from state s differs from the other
   // input with the same B only in its first bit t, and that bit follows from
@@ -109,30 +86,26 @@ module alc_ext
     logic                   bit_t;
     logic                   bit_y;
     logic                   bit_w;
-    cmetric_t               couple [ALC_NUM_STATES];
 
     for (int z = 0; z < NumInputs; z++) begin
       bit_b = z[0];
       for (int s = 0; s < ALC_NUM_STATES; s++) begin
-        bit_t     = z[1] ^ trellis_i[s][bit_b][0].a;
-        bit_y     = trellis_i[s][bit_b][bit_t].y;
-        bit_w     = trellis_i[s][bit_b][bit_t].w;
-        next      = {bit_t, s[2] ^ bit_b, s[1] ^ bit_b};
-        couple[s] = cmetric_t'(rel_t'(alpha_rel_q[s])) + cmetric_t'(par_t'(par_q[{bit_y, bit_w}])) +
-                    cmetric_t'(rel_t'(beta_rel_q[next]));
+        bit_t          = z[1] ^ trellis_i[s][bit_b][0].a;
+        bit_y          = trellis_i[s][bit_b][bit_t].y;
+        bit_w          = trellis_i[s][bit_b][bit_t].w;
+        next           = {bit_t, s[2] ^ bit_b, s[1] ^ bit_b};
+        couple_d[z][s] = cmetric_t'(rel_t'(alpha_rel_q[s])) +
+                         cmetric_t'(par_t'(par_q[{bit_y, bit_w}])) +
+                         cmetric_t'(rel_t'(beta_rel_q[next]));
       end
-      for (int p = 0; p < PairCount; p++) begin
-        pair_d[z][p] = (couple[2*p] > couple[2*p+1]) ? couple[2*p] : couple[2*p+1];
-      end
-      prior_d[z] = prior_t'(apr_t'(apr_q[z])) + prior_t'(sum_t'(sys_q[z]));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      pair_q  <= pair_d;
-      prior_q <= prior_d;
-      meta2_q <= meta1_q;
+      couple_q <= couple_d;
+      prior_q  <= prior1_q;
+      meta2_q  <= meta1_q;
     end
   end
 
@@ -141,19 +114,26 @@ module alc_ext
   // ==========================================================================
 
   logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_q;
-  logic           [NumInputs-1:0][   PriorWidth-1:0] prior3_q;
+  logic           [NumInputs-1:0][    ALC_APR_W-1:0] prior3_q;
   alc_step_meta_t                                    meta3_q;
   logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_d;
 
   always_comb begin
-    cmetric_t level [2];
+    cmetric_t level1  [4];
+    cmetric_t level2  [2];
+    cmetric_t value_a;
+    cmetric_t value_b;
 
     for (int z = 0; z < NumInputs; z++) begin
-      for (int p = 0; p < 2; p++) begin
-        level[p] = (cmetric_t'(pair_q[z][2*p]) > cmetric_t'(pair_q[z][2*p+1])) ?
-                   cmetric_t'(pair_q[z][2*p]) : cmetric_t'(pair_q[z][2*p+1]);
+      for (int p = 0; p < 4; p++) begin
+        value_a   = cmetric_t'(couple_q[z][2*p]);
+        value_b   = cmetric_t'(couple_q[z][2*p+1]);
+        level1[p] = (value_a > value_b) ? value_a : value_b;
       end
-      best_d[z] = (level[0] > level[1]) ? level[0] : level[1];
+      for (int p = 0; p < 2; p++) begin
+        level2[p] = (level1[2*p] > level1[2*p+1]) ? level1[2*p] : level1[2*p+1];
+      end
+      best_d[z] = (level2[0] > level2[1]) ? level2[0] : level2[1];
     end
   end
 
@@ -179,7 +159,7 @@ module alc_ext
         raw_q[z] <= cmetric_t'(best_q[0]) - cmetric_t'(best_q[z]);
       end
       for (int z = 0; z < NumInputs; z++) begin
-        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(prior_t'(prior3_q[z]));
+        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(apr_t'(prior3_q[z]));
       end
       meta4_q <= meta3_q;
     end

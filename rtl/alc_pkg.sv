@@ -430,6 +430,7 @@ package alc_pkg;
 
   typedef logic [3:0][ALC_APR_W-1:0]             alc_apr_vec_t;
   typedef logic [3:0][ALC_CHAN_W+1:0]            alc_sys_vec_t;
+  typedef logic [3:0][ALC_CHAN_W:0]              alc_par_vec_t;
 
   // a-priori vector, normalized to a largest entry of 0 and clipped
   function automatic alc_apr_vec_t alc_apr_vector(input alc_llr_t la,

@@ -50,6 +50,7 @@ module alc_siso
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [WindowWidth-1:0] window_t;
+  typedef logic [WindowWidth-2:0] bound_index_t;
 
   localparam offset_t FullOffset64 = offset_t'(ALC_MAX_WINDOW - 1);
   localparam offset_t FullOffset32 = offset_t'(ALC_MAX_WINDOW / 2 - 1);
@@ -272,34 +273,20 @@ module alc_siso
   // ==========================================================================
 
   alc_metrics_t alpha_carry_q[2];
-  alc_metrics_t beta_carry_q [2];
   alc_metrics_t beta_start_q;
   alc_metrics_t fwd_metrics;
   alc_metrics_t fwd_result;
   alc_metrics_t bwd_metrics;
   alc_metrics_t bwd_result;
   logic         bnd_we;
-  window_t      b3_win_q;
+  bound_index_t b3_win_q;
 
-  // The beta carry is copied at the start because window 0 rewrites it
-  // before the last window of the same half-iteration reads it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alpha_carry_q[0] <= '0;
       alpha_carry_q[1] <= '0;
-      beta_carry_q[0]  <= '0;
-      beta_carry_q[1]  <= '0;
-      beta_start_q     <= '0;
-    end else begin
-      if (hi_start_i) begin
-        beta_start_q <= beta_carry_q[hi_cfg_i.dec2];
-      end
-      if (fb_last_q && !flushing) begin
-        alpha_carry_q[dec2_q] <= fwd_result;
-      end
-      if (bnd_we && (b3_win_q == '0)) begin
-        beta_carry_q[dec2_q] <= bwd_result;
-      end
+    end else if (fb_last_q && !flushing) begin
+      alpha_carry_q[dec2_q] <= fwd_result;
     end
   end
 
@@ -321,7 +308,12 @@ module alc_siso
     .load_metrics_i(hi_cfg_i.first ? '0 : alpha_carry_q[hi_cfg_i.dec2]),
     .apply_o       (fwd_apply),
     .metrics_o     (fwd_metrics),
-    .result_o      (fwd_result)
+    .result_o      (fwd_result),
+    // only the backward recursion shares its branch terms
+    // verilator lint_off PINCONNECTEMPTY
+    .prior_o       (),
+    .par_o         ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // ==========================================================================
@@ -446,7 +438,9 @@ module alc_siso
     .metrics_o     (acq_metrics),
     // the finished vector is read from metrics_o
     // verilator lint_off PINCONNECTEMPTY
-    .result_o      ()
+    .result_o      (),
+    .prior_o       (),
+    .par_o         ()
     // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -463,14 +457,43 @@ module alc_siso
   logic                                  pf_take;
   logic                                  bstart_valid_q;
   alc_metrics_t                          bstart_q;
+  logic                                  carry_rd_q;
+  logic                                  carry_pend_q;
+
+  // The beta carry of a decoder is the boundary word of its window 0, so it
+  // is read back once at the start. It is copied because window 0 rewrites
+  // the word before the last window of the same half-iteration reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_rd_q   <= 1'b0;
+      carry_pend_q <= 1'b0;
+    end else begin
+      carry_rd_q   <= hi_start_i && !hi_cfg_i.first;
+      carry_pend_q <= carry_rd_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (carry_pend_q) begin
+      beta_start_q <= bnd_rdata;
+    end
+  end
 
   // Writes come from the backward pipeline and cannot wait, so a prefetch
   // that meets one retries in the next cycle.
   assign pf_issue = active_q && !first_q && !bstart_valid_q && !pf_pend_q &&
-                    (pf_win_q < last_win_q) && !bnd_we;
-  assign bnd_req = bnd_we || pf_issue;
-  assign bnd_addr = bnd_we ? {dec2_q, b3_win_q[WindowWidth-2:0]} :
-                             {dec2_q, pf_win_q[WindowWidth-2:0] + 1'b1};
+                    (pf_win_q < last_win_q) && !bnd_we && !carry_rd_q;
+  assign bnd_req = bnd_we || pf_issue || carry_rd_q;
+
+  always_comb begin
+    if (bnd_we) begin
+      bnd_addr = {dec2_q, b3_win_q};
+    end else if (carry_rd_q) begin
+      bnd_addr = {dec2_q, {(WindowWidth - 1) {1'b0}}};
+    end else begin
+      bnd_addr = {dec2_q, pf_win_q[WindowWidth-2:0] + 1'b1};
+    end
+  end
 
   alc_ram_1rw #(
     .DEPTH(BoundDepth),
@@ -570,21 +593,25 @@ module alc_siso
   end
 
   // read, load and apply stages
-  logic      b1_valid_q;
-  logic      b1_fresh_q;
-  logic      b1_end_q;
-  logic      b1_bank_q;
-  window_t   b1_win_q;
-  logic      b2_valid_q;
-  logic      b2_fresh_q;
-  logic      b2_end_q;
-  window_t   b2_win_q;
-  logic      b3_valid_q;
-  logic      b3_end_q;
-  win_word_t b1_word;
-  win_word_t b2_word_q;
-  win_word_t b3_word_q;
-  logic      bwd_apply;
+  logic           b1_valid_q;
+  logic           b1_fresh_q;
+  logic           b1_end_q;
+  logic           b1_bank_q;
+  bound_index_t   b1_win_q;
+  logic           b2_valid_q;
+  logic           b2_fresh_q;
+  logic           b2_end_q;
+  bound_index_t   b2_win_q;
+  logic           b3_valid_q;
+  logic           b3_end_q;
+  win_word_t      b1_word;
+  alc_metrics_t   b2_alpha_q;
+  alc_step_meta_t b2_meta_q;
+  alc_metrics_t   b3_alpha_q;
+  alc_step_meta_t b3_meta_q;
+  alc_apr_vec_t   bwd_prior;
+  alc_par_vec_t   bwd_par;
+  logic           bwd_apply;
 
   assign b1_word = bank_rdata[b1_bank_q];
 
@@ -612,21 +639,24 @@ module alc_siso
 
   always_ff @(posedge clk_i) begin
     b1_bank_q <= bwd_win_q[0];
-    b1_win_q  <= bwd_win_q;
+    b1_win_q  <= bound_index_t'(bwd_win_q);
     b2_win_q  <= b1_win_q;
     b3_win_q  <= b2_win_q;
     if (b1_valid_q) begin
-      b2_word_q <= b1_word;
+      b2_alpha_q <= b1_word.alpha;
+      b2_meta_q  <= b1_word.meta;
     end
     if (b2_valid_q) begin
-      b3_word_q <= b2_word_q;
+      b3_alpha_q <= b2_alpha_q;
+      b3_meta_q  <= b2_meta_q;
     end
   end
 
   assign bnd_we = b3_valid_q && b3_end_q && !flushing;
 
   alc_acs #(
-    .BACKWARD(1'b1)
+    .BACKWARD   (1'b1),
+    .SHARE_TERMS(1'b1)
   ) u_bwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -637,7 +667,9 @@ module alc_siso
     .load_metrics_i(bload_q),
     .apply_o       (bwd_apply),
     .metrics_o     (bwd_metrics),
-    .result_o      (bwd_result)
+    .result_o      (bwd_result),
+    .prior_o       (bwd_prior),
+    .par_o         (bwd_par)
   );
 
   // ==========================================================================
@@ -650,10 +682,11 @@ module alc_siso
     .trellis_i(trellis_q),
     .scale_i  (scale_q),
     .valid_i  (b3_valid_q),
-    .alpha_i  (b3_word_q.alpha),
+    .alpha_i  (b3_alpha_q),
     .beta_i   (bwd_metrics),
-    .step_i   (b3_word_q.step),
-    .meta_i   (b3_word_q.meta),
+    .prior_i  (bwd_prior),
+    .par_i    (bwd_par),
+    .meta_i   (b3_meta_q),
     .valid_o  (ext_valid),
     .out_o    (ext_out)
   );
@@ -792,6 +825,9 @@ module alc_siso
   `ALC_ASSERT_IMPLY(a_siso_prefetch_take, pf_take, bstart_valid_q && (pf_win_q == bwd_win_q))
   `ALC_ASSERT_IMPLY(a_siso_load_gap, b1_fresh_q, !(bwd_issue && bwd_fresh_q))
   `ALC_ASSERT_IMPLY(a_siso_acq_head, acq_issue, ALC_COUNT_W'(acq_pos_q) < n_q)
+  `ALC_ASSERT_IMPLY(a_siso_carry_port, carry_rd_q, !bnd_we)
+  `ALC_ASSERT_IMPLY(a_siso_carry_ready, bwd_issue && bwd_fresh_q && bwd_last && !first_q,
+                    !carry_rd_q && !carry_pend_q)
   `ALC_ASSERT_KNOWN(a_siso_ready_known, in_ready_o)
   `ALC_ASSERT_KNOWN(a_siso_out_valid_known, out_valid_o)
 

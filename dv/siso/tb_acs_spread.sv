@@ -30,7 +30,9 @@ module tb_acs_spread;
     .load_metrics_i(load_metrics),
     .apply_o       (apply),
     .metrics_o     (metrics),
-    .result_o      (result)
+    .result_o      (result),
+    .prior_o       (),
+    .par_o         ()
   );
 
   initial clk = 1'b0;
