@@ -9,7 +9,11 @@ module alc_ext
 (
   input  logic                             clk_i,
   input  logic                             rst_ni,
+  // The parity bits repeat for both values of B, so only the B = 0 copies
+  // are read here.
+  // verilator lint_off UNUSEDSIGNAL
   input  alc_trellis_t                     trellis_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic           [ALC_SCALE_W-1:0] scale_i,
   input  logic                             valid_i,
   input  alc_metrics_t                     alpha_i,
@@ -77,26 +81,33 @@ module alc_ext
   alc_step_meta_t                                                        meta2_q;
   logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_d;
 
-  // The next state of input z = 2A + B from state s differs from the other
-  // input with the same B only in its first bit t, and that bit follows from
-  // the A of the t = 0 entry.
+  // Sums are formed per source state s, input B and first next-state bit t,
+  // where the next state is fixed and the parity depends on s and t only.
+  // Each then goes to the input A = t ^ B ^ feedback(s), which is the A of
+  // the t = 0 entry flipped by t.
   always_comb begin
-    logic [ALC_STATE_W-1:0] next;
-    logic                   bit_b;
-    logic                   bit_t;
-    logic                   bit_y;
-    logic                   bit_w;
+    cmetric_t head  [ALC_NUM_STATES][2];
+    cmetric_t reach [ALC_NUM_STATES][2][2];
+    logic     bit_y;
+    logic     bit_w;
+    logic     bit_t;
+
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int t = 0; t < 2; t++) begin
+        bit_y      = trellis_i[s][0][t].y;
+        bit_w      = trellis_i[s][0][t].w;
+        head[s][t] = cmetric_t'(rel_t'(alpha_rel_q[s])) + cmetric_t'(par_t'(par_q[{bit_y, bit_w}]));
+        for (int b = 0; b < 2; b++) begin
+          reach[s][b][t] = head[s][t] +
+                           cmetric_t'(rel_t'(beta_rel_q[{1'(t), s[2] ^ 1'(b), s[1] ^ 1'(b)}]));
+        end
+      end
+    end
 
     for (int z = 0; z < NumInputs; z++) begin
-      bit_b = z[0];
       for (int s = 0; s < ALC_NUM_STATES; s++) begin
-        bit_t          = z[1] ^ trellis_i[s][bit_b][0].a;
-        bit_y          = trellis_i[s][bit_b][bit_t].y;
-        bit_w          = trellis_i[s][bit_b][bit_t].w;
-        next           = {bit_t, s[2] ^ bit_b, s[1] ^ bit_b};
-        couple_d[z][s] = cmetric_t'(rel_t'(alpha_rel_q[s])) +
-                         cmetric_t'(par_t'(par_q[{bit_y, bit_w}])) +
-                         cmetric_t'(rel_t'(beta_rel_q[next]));
+        bit_t          = z[1] ^ trellis_i[s][z[0]][0].a;
+        couple_d[z][s] = reach[s][z[0]][bit_t];
       end
     end
   end
