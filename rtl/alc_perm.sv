@@ -51,6 +51,16 @@ module alc_perm
     return sum[ALC_RES_W-1:0];
   endfunction
 
+  // value mod N for a value below 2N, with the wrap flag on top
+  function automatic logic [ALC_INDEX_W:0] wrap_once(input sum_t value, input sum_t modulus);
+    logic [SumWidth:0] diff;
+    diff = {1'b0, value} - {1'b0, modulus};
+    if (diff[SumWidth]) begin
+      return {1'b0, alc_index_t'(value)};
+    end
+    return {1'b1, alc_index_t'(diff)};
+  endfunction
+
   // (a - b) mod p for a, b below p
   function automatic res_t res_sub(input res_t a, input res_t b, input res_t p);
     return (a >= b) ? res_t'(a - b) : res_t'(a + p - b);
@@ -96,9 +106,8 @@ module alc_perm
   res_t             offset_addr_res;
 
   always_comb begin
-    offset_sum      = sum_t'(offset_base) + sum_t'(cfg_i.q[offset_sel]);
-    offset_wrap     = (offset_sum >= n_ext);
-    offset_addr     = offset_wrap ? alc_index_t'(offset_sum - n_ext) : alc_index_t'(offset_sum);
+    offset_sum                 = sum_t'(offset_base) + sum_t'(cfg_i.q[offset_sel]);
+    {offset_wrap, offset_addr} = wrap_once(offset_sum, n_ext);
 
     offset_addr_res = res_add(offset_base_res, cfg_i.q_mod_p[offset_sel], period);
     if (offset_wrap) begin
@@ -126,21 +135,20 @@ module alc_perm
   always_comb begin
     reduce_bit  = pos_q[bit_q];
 
-    double_sum  = sum_t'(base_q) << 1;
-    double_wrap = (double_sum >= n_ext);
-    double_base = double_wrap ? alc_index_t'(double_sum - n_ext) : alc_index_t'(double_sum);
-    double_res  = res_add(base_res_q, base_res_q, period);
+    double_sum                 = sum_t'(base_q) << 1;
+    {double_wrap, double_base} = wrap_once(double_sum, n_ext);
+    double_res                 = res_add(base_res_q, base_res_q, period);
     if (double_wrap) begin
       double_res = res_sub(double_res, cfg_i.n_mod_p, period);
     end
 
     reduce_sum  = sum_t'(double_base) + sum_t'(cfg_i.p0);
-    reduce_wrap = reduce_bit && (reduce_sum >= n_ext);
+    reduce_wrap = 1'b0;
     reduce_base = double_base;
     reduce_res  = double_res;
     if (reduce_bit) begin
-      reduce_base = reduce_wrap ? alc_index_t'(reduce_sum - n_ext) : alc_index_t'(reduce_sum);
-      reduce_res  = res_add(double_res, cfg_i.p0_mod_p, period);
+      {reduce_wrap, reduce_base} = wrap_once(reduce_sum, n_ext);
+      reduce_res                 = res_add(double_res, cfg_i.p0_mod_p, period);
       if (reduce_wrap) begin
         reduce_res = res_sub(reduce_res, cfg_i.n_mod_p, period);
       end
@@ -166,10 +174,9 @@ module alc_perm
     step_pos      = step_last ? '0 : pos_q + 1'b1;
     step_pos_res  = step_last ? '0 : res_add(pos_res_q, res_t'(1), period);
 
-    step_sum      = sum_t'(base_q) + sum_t'(cfg_i.p0);
-    step_wrap     = (step_sum >= n_ext);
-    step_base     = step_wrap ? alc_index_t'(step_sum - n_ext) : alc_index_t'(step_sum);
-    step_base_res = res_add(base_res_q, cfg_i.p0_mod_p, period);
+    step_sum               = sum_t'(base_q) + sum_t'(cfg_i.p0);
+    {step_wrap, step_base} = wrap_once(step_sum, n_ext);
+    step_base_res          = res_add(base_res_q, cfg_i.p0_mod_p, period);
     if (step_wrap) begin
       step_base_res = res_sub(step_base_res, cfg_i.n_mod_p, period);
     end
@@ -179,19 +186,29 @@ module alc_perm
   // Sequencing
   // ==========================================================================
 
+  // While running, the offset is always formed from the stepped base, so the
+  // late step_i only selects the result and stays out of the add chain.
   always_comb begin
-    state_d         = state_q;
-    bit_d           = bit_q;
-    pos_d           = pos_q;
-    base_d          = base_q;
-    addr_d          = addr_q;
-    pos_res_d       = pos_res_q;
-    base_res_d      = base_res_q;
-    addr_res_d      = addr_res_q;
+    if (state_q == PermRun) begin
+      offset_sel      = step_pos[1:0];
+      offset_base     = step_base;
+      offset_base_res = step_base_res;
+    end else begin
+      offset_sel      = pos_q[1:0];
+      offset_base     = base_q;
+      offset_base_res = base_res_q;
+    end
+  end
 
-    offset_sel      = pos_q[1:0];
-    offset_base     = base_q;
-    offset_base_res = base_res_q;
+  always_comb begin
+    state_d    = state_q;
+    bit_d      = bit_q;
+    pos_d      = pos_q;
+    base_d     = base_q;
+    addr_d     = addr_q;
+    pos_res_d  = pos_res_q;
+    base_res_d = base_res_q;
+    addr_res_d = addr_res_q;
 
     unique case (state_q)
       PermReduce: begin
@@ -212,15 +229,12 @@ module alc_perm
 
       PermRun: begin
         if (step_i) begin
-          offset_sel      = step_pos[1:0];
-          offset_base     = step_base;
-          offset_base_res = step_base_res;
-          pos_d           = step_pos;
-          pos_res_d       = step_pos_res;
-          base_d          = step_base;
-          base_res_d      = step_base_res;
-          addr_d          = offset_addr;
-          addr_res_d      = offset_addr_res;
+          pos_d      = step_pos;
+          pos_res_d  = step_pos_res;
+          base_d     = step_base;
+          base_res_d = step_base_res;
+          addr_d     = offset_addr;
+          addr_res_d = offset_addr_res;
         end
       end
 
