@@ -362,10 +362,34 @@ design reads them.
 For each half-iteration alc_core feeds, in order, the ``Lp`` forward
 prologue steps (first half-iteration of the decoder only, positions
 ``(m - Lp) mod N``) and then the ``N`` main-pass steps. alc_siso keeps the
-boundary RAM and both carry registers per decoder across the half-iterations
-of one job, and treats them as zero where ``first`` is set. Results of a
+boundary RAM and the forward carry register per decoder across the
+half-iterations of one job, and treats them as zero where ``first`` is set.
+The backward carry of a decoder is the boundary word of its window 0, which
+is read back from the RAM when a later half-iteration starts. Results of a
 window come out in descending position order, windows in ascending order.
 The first half-iteration of decoder 1 carries LA = LB = LC = 0.
+
+At hi_start_i alc_siso registers the branch table of the job's taps
+(alc_trellis_t). For each of the 32 transitions, indexed by source state,
+input B and the first bit of the next state, it holds the input A and the
+parity bits Y and W. The three alc_acs and alc_ext select their branch terms
+through this table and do not read the taps. Each alc_acs forms the 16
+distinct branch metrics of a step once and selects one per transition, and
+the backward instance passes its couple and parity terms on to alc_ext.
+
+The backward acquisition reads its positions ``(Lp - 1 - m) mod N`` from a
+64-entry head buffer, which the forward prologue and the main pass both
+fill, and it starts as soon as either has delivered position
+``(Lp - 1) mod N``.
+
+The output FIFO holds 11 results, which covers the credit loop from the
+backward issue to the FIFO read when out_ready_i stays high.
+
+With inputs and outputs never stalled, a half-iteration takes at most
+``N + W + 24`` cycles from hi_start_o to hi_end_o of alc_core, and the first
+half-iteration of each decoder at most ``N + W + Lp + 24``. test-core
+checks this bound at ``N`` = 48, 64 and 752 with ``W`` = 32 and
+``Lp`` = 64.
 
 7. alc_enc, alc_enc_acc and alc_out
 ===================================

@@ -52,7 +52,7 @@ Target             Tests                                                Build
 test-model         alc_model_test, float_check.py, alc_dpi_tb           C model, Python, Verilator
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large
+                   abort, large, cycles
 test-dma           tb_dma random (three seeds), throughput, stall       5 and 17 clients
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
                    descerr, abort, prio, midreset

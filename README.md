@@ -88,6 +88,7 @@ make target that measured it.
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,857 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 865 first, 801 later | 872, 808 | `make test-core` |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 161 and 179 first, 97 and 113 later | 168 and 184 first, 104 and 120 later | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32, rates 4/5 and 6/7 | 0.13 and 0.12 dB | 0.15 dB | `make accuracy` |
 | same, 6-bit, W = 64 | 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
@@ -119,7 +120,6 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | one read client reaches 0.5 beat per clock | alc_dma keeps one output register per client; two or more clients reach 1.0 |
 | a granted writer that delays its first beat holds the write path | the client contract forbids it, but only gaps after the first beat are asserted |
 | replica throughput not measured | no test runs the throughput point with several replicas |
-| small-N first half-iterations | with N = 48 and a 64-couple prologue the first half-iteration takes 193 cycles, above N + W + Lp + 24, because the acquisition waits for position Lp - 1 |
 | random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
 | WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
