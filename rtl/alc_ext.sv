@@ -9,14 +9,17 @@ module alc_ext
 (
   input  logic                             clk_i,
   input  logic                             rst_ni,
-  input  logic           [            2:0] fb_taps_i,
-  input  logic           [            3:0] y_taps_i,
-  input  logic           [            3:0] w_taps_i,
+  // The parity bits repeat for both values of B, so only the B = 0 copies
+  // are read here.
+  // verilator lint_off UNUSEDSIGNAL
+  input  alc_trellis_t                     trellis_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic           [ALC_SCALE_W-1:0] scale_i,
   input  logic                             valid_i,
   input  alc_metrics_t                     alpha_i,
   input  alc_metrics_t                     beta_i,
-  input  alc_step_in_t                     step_i,
+  input  alc_apr_vec_t                     prior_i,
+  input  alc_par_vec_t                     par_i,
   input  alc_step_meta_t                   meta_i,
   output logic                             valid_o,
   output alc_step_out_t                    out_o
@@ -24,16 +27,14 @@ module alc_ext
 
   localparam int unsigned NumInputs = 4;
   localparam int unsigned Stages = 6;
-  localparam int unsigned SumWidth = ALC_CHAN_W + 2;
-  localparam int unsigned PriorWidth = ALC_APR_W + 1;
+  localparam int unsigned ParWidth = ALC_CHAN_W + 1;
   localparam int unsigned ScaledWidth = ALC_EXT_RAW_W + ALC_SCALE_W;
   localparam int unsigned RoundShift = 4;
   localparam int unsigned RoundHalf = 1 << (RoundShift - 1);
 
   typedef logic signed [ALC_METRIC_W-1:0] rel_t;
   typedef logic signed [ALC_APR_W-1:0] apr_t;
-  typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [PriorWidth-1:0] prior_t;
+  typedef logic signed [ParWidth-1:0] par_t;
   typedef logic signed [ALC_CMETRIC_W-1:0] cmetric_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
 
@@ -48,23 +49,16 @@ module alc_ext
   end
 
   // ==========================================================================
-  // Stage 1: rebase on state 0, a-priori vector, systematic term
+  // Stage 1: rebase on state 0
   // ==========================================================================
 
+  // The couple and parity terms of the step are taken from the backward
+  // recursion, which holds them in the cycle of valid_i.
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] alpha_rel_q;
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] beta_rel_q;
-  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_q;
-  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_q;
-  alc_chan_t                                             par_y_q;
-  alc_chan_t                                             par_w_q;
+  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] prior1_q;
+  logic           [     NumInputs-1:0][    ParWidth-1:0] par_q;
   alc_step_meta_t                                        meta1_q;
-  logic           [     NumInputs-1:0][   ALC_APR_W-1:0] apr_d;
-  logic           [     NumInputs-1:0][    SumWidth-1:0] sys_d;
-
-  always_comb begin
-    apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
-    sys_d = alc_sys_terms(step_i.a, step_i.b);
-  end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
@@ -72,11 +66,9 @@ module alc_ext
         alpha_rel_q[s] <= alpha_i[s] - alpha_i[0];
         beta_rel_q[s]  <= beta_i[s] - beta_i[0];
       end
-      apr_q   <= apr_d;
-      sys_q   <= sys_d;
-      par_y_q <= step_i.y;
-      par_w_q <= step_i.w;
-      meta1_q <= meta_i;
+      prior1_q <= prior_i;
+      par_q    <= par_i;
+      meta1_q  <= meta_i;
     end
   end
 
@@ -85,36 +77,45 @@ module alc_ext
   // ==========================================================================
 
   logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_q;
-  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_q;
+  logic           [NumInputs-1:0][     ALC_APR_W-1:0]                    prior_q;
   alc_step_meta_t                                                        meta2_q;
   logic           [NumInputs-1:0][ALC_NUM_STATES-1:0][ALC_CMETRIC_W-1:0] couple_d;
-  logic           [NumInputs-1:0][    PriorWidth-1:0]                    prior_d;
 
+  // Sums are formed per source state s, input B and first next-state bit t,
+  // where the next state is fixed and the parity depends on s and t only.
+  // Each then goes to the input A = t ^ B ^ feedback(s), which is the A of
+  // the t = 0 entry flipped by t.
   always_comb begin
-    logic     [ALC_STATE_W-1:0] next;
-    cmetric_t                   par;
+    cmetric_t head  [ALC_NUM_STATES][2];
+    cmetric_t reach [ALC_NUM_STATES][2][2];
+    logic     bit_y;
+    logic     bit_w;
+    logic     bit_t;
+
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int t = 0; t < 2; t++) begin
+        bit_y      = trellis_i[s][0][t].y;
+        bit_w      = trellis_i[s][0][t].w;
+        head[s][t] = cmetric_t'(rel_t'(alpha_rel_q[s])) + cmetric_t'(par_t'(par_q[{bit_y, bit_w}]));
+        for (int b = 0; b < 2; b++) begin
+          reach[s][b][t] = head[s][t] +
+                           cmetric_t'(rel_t'(beta_rel_q[{1'(t), s[2] ^ 1'(b), s[1] ^ 1'(b)}]));
+        end
+      end
+    end
 
     for (int z = 0; z < NumInputs; z++) begin
       for (int s = 0; s < ALC_NUM_STATES; s++) begin
-        next = alc_next_state(ALC_STATE_W'(s), 2'(z), fb_taps_i);
-        par  = '0;
-        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, y_taps_i)) begin
-          par = par - cmetric_t'(par_y_q);
-        end
-        if (alc_parity(ALC_STATE_W'(s), 2'(z), fb_taps_i, w_taps_i)) begin
-          par = par - cmetric_t'(par_w_q);
-        end
-        couple_d[z][s] = cmetric_t'(rel_t'(alpha_rel_q[s])) + par +
-                         cmetric_t'(rel_t'(beta_rel_q[next]));
+        bit_t          = z[1] ^ trellis_i[s][z[0]][0].a;
+        couple_d[z][s] = reach[s][z[0]][bit_t];
       end
-      prior_d[z] = prior_t'(apr_t'(apr_q[z])) + prior_t'(sum_t'(sys_q[z]));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       couple_q <= couple_d;
-      prior_q  <= prior_d;
+      prior_q  <= prior1_q;
       meta2_q  <= meta1_q;
     end
   end
@@ -124,7 +125,7 @@ module alc_ext
   // ==========================================================================
 
   logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_q;
-  logic           [NumInputs-1:0][   PriorWidth-1:0] prior3_q;
+  logic           [NumInputs-1:0][    ALC_APR_W-1:0] prior3_q;
   alc_step_meta_t                                    meta3_q;
   logic           [NumInputs-1:0][ALC_CMETRIC_W-1:0] best_d;
 
@@ -169,7 +170,7 @@ module alc_ext
         raw_q[z] <= cmetric_t'(best_q[0]) - cmetric_t'(best_q[z]);
       end
       for (int z = 0; z < NumInputs; z++) begin
-        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(prior_t'(prior3_q[z]));
+        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(apr_t'(prior3_q[z]));
       end
       meta4_q <= meta3_q;
     end

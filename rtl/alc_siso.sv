@@ -9,7 +9,8 @@ module alc_siso
 (
   input  logic           clk_i,
   input  logic           rst_ni,
-  // Only the taps are read here. The window and prologue come with hi_cfg_i.
+  // Only the taps are read here, at hi_start_i. The window and prologue come
+  // with hi_cfg_i.
   // verilator lint_off UNUSEDSIGNAL
   input  alc_code_t      code_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -31,9 +32,11 @@ module alc_siso
   localparam int unsigned OffsetWidth = $clog2(ALC_MAX_WINDOW);
   localparam int unsigned WindowWidth = $clog2(ALC_MAX_WINDOWS) + 1;
   localparam int unsigned HeadWidth = $clog2(ALC_MAX_PROLOGUE);
-  localparam int unsigned HeadCountW = HeadWidth + 1;
   localparam int unsigned BoundDepth = 2 * ALC_MAX_WINDOWS;
-  localparam int unsigned FifoDepth = 16;
+  // A credit is held from the backward issue until the FIFO pops the
+  // result, ten cycles when out_ready_i stays high, so eleven entries keep
+  // the backward pass at one step per clock.
+  localparam int unsigned FifoDepth = 11;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned CreditWidth = FifoCountW + 1;
   localparam int unsigned FlushCycles = 7;
@@ -47,6 +50,7 @@ module alc_siso
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [WindowWidth-1:0] window_t;
+  typedef logic [WindowWidth-2:0] bound_index_t;
 
   localparam offset_t FullOffset64 = offset_t'(ALC_MAX_WINDOW - 1);
   localparam offset_t FullOffset32 = offset_t'(ALC_MAX_WINDOW / 2 - 1);
@@ -65,12 +69,14 @@ module alc_siso
   offset_t                   last_off_q;
   offset_t                   full_off;
   logic                      hi_done_q;
+  alc_trellis_t              trellis_q;
 
   logic    [ALC_COUNT_W-1:0] n_minus_one;
   window_t                   last_win_d;
   offset_t                   last_off_d;
   offset_t                   full_off_d;
   logic    [  HeadWidth-1:0] acq_pos_d;
+  logic    [ALC_COUNT_W-1:0] pro_pos_d;
   logic                      acq_needed;
   logic                      flush_q;
   logic                      flushing;
@@ -98,6 +104,16 @@ module alc_siso
     acq_pos_d = HeadWidth'(top);
   end
 
+  // first forward prologue position (N - Lp) mod N
+  always_comb begin
+    logic [ALC_COUNT_W-1:0] lead;
+    lead = hi_cfg_i.n_couples - ALC_COUNT_W'(hi_cfg_i.prologue);
+    if (ALC_COUNT_W'(hi_cfg_i.prologue) > hi_cfg_i.n_couples) begin
+      lead = lead + hi_cfg_i.n_couples;
+    end
+    pro_pos_d = lead;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec2_q     <= 1'b0;
@@ -107,6 +123,7 @@ module alc_siso
       scale_q    <= '0;
       last_win_q <= '0;
       last_off_q <= '0;
+      trellis_q  <= '0;
     end else if (hi_start_i) begin
       dec2_q     <= hi_cfg_i.dec2;
       first_q    <= hi_cfg_i.first;
@@ -115,6 +132,7 @@ module alc_siso
       scale_q    <= hi_cfg_i.scale;
       last_win_q <= last_win_d;
       last_off_q <= last_off_d;
+      trellis_q  <= alc_trellis_table(code_i.fb_taps, code_i.y_taps, code_i.w_taps);
     end
   end
 
@@ -124,6 +142,8 @@ module alc_siso
 
   logic    [            6:0] fwd_pro_q;
   logic    [ALC_COUNT_W-1:0] fwd_pos_q;
+  logic    [ALC_COUNT_W-1:0] pro_pos_q;
+  logic    [ALC_COUNT_W-1:0] head_pos;
   window_t                   fwd_win_q;
   offset_t                   fwd_off_q;
   window_t                   fwd_done_win_q;
@@ -156,17 +176,20 @@ module alc_siso
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_pro_q <= '0;
+      pro_pos_q <= '0;
       fwd_pos_q <= '0;
       fwd_win_q <= '0;
       fwd_off_q <= '0;
     end else if (hi_start_i) begin
       fwd_pro_q <= hi_cfg_i.first ? hi_cfg_i.prologue : '0;
+      pro_pos_q <= pro_pos_d;
       fwd_pos_q <= '0;
       fwd_win_q <= '0;
       fwd_off_q <= '0;
     end else if (accept) begin
       if (fwd_pro_q != '0) begin
         fwd_pro_q <= fwd_pro_q - 1'b1;
+        pro_pos_q <= (pro_pos_q == (n_q - 1'b1)) ? '0 : pro_pos_q + 1'b1;
       end else begin
         fwd_pos_q <= fwd_pos_q + 1'b1;
         if (fwd_win_end) begin
@@ -178,6 +201,11 @@ module alc_siso
       end
     end
   end
+
+  // Prologue steps fill the head buffer as well as main-pass steps, so the
+  // backward acquisition can start before the main pass reaches Lp - 1. Both
+  // carry the same inputs for a position, so a rewrite does not change it.
+  assign head_pos = (fwd_pro_q != '0) ? pro_pos_q : fwd_pos_q;
 
   // forward step pipeline
   logic                           fa_valid_q;
@@ -208,7 +236,7 @@ module alc_siso
       fb_last_q    <= 1'b0;
     end else begin
       fa_valid_q   <= main_accept;
-      fa_head_q    <= main_accept && (fwd_pos_q < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
+      fa_head_q    <= accept && (head_pos < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
       fa_win_end_q <= main_accept && fwd_win_end;
       fa_last_q    <= main_accept && fwd_at_last;
       fb_valid_q   <= fa_valid_q;
@@ -220,7 +248,7 @@ module alc_siso
   always_ff @(posedge clk_i) begin
     fa_bank_q      <= fwd_win_q[0];
     fa_addr_q      <= fwd_win_q[1] ? (fwd_off_q ^ full_off) : fwd_off_q;
-    fa_head_addr_q <= HeadWidth'(fwd_pos_q);
+    fa_head_addr_q <= HeadWidth'(head_pos);
     fa_step_q      <= in_step_i;
     fa_meta_q      <= in_meta_i;
     fb_bank_q      <= fa_bank_q;
@@ -245,34 +273,20 @@ module alc_siso
   // ==========================================================================
 
   alc_metrics_t alpha_carry_q[2];
-  alc_metrics_t beta_carry_q [2];
   alc_metrics_t beta_start_q;
   alc_metrics_t fwd_metrics;
   alc_metrics_t fwd_result;
   alc_metrics_t bwd_metrics;
   alc_metrics_t bwd_result;
   logic         bnd_we;
-  window_t      b3_win_q;
+  bound_index_t b3_win_q;
 
-  // The beta carry is copied at the start because window 0 rewrites it
-  // before the last window of the same half-iteration reads it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alpha_carry_q[0] <= '0;
       alpha_carry_q[1] <= '0;
-      beta_carry_q[0]  <= '0;
-      beta_carry_q[1]  <= '0;
-      beta_start_q     <= '0;
-    end else begin
-      if (hi_start_i) begin
-        beta_start_q <= beta_carry_q[hi_cfg_i.dec2];
-      end
-      if (fb_last_q && !flushing) begin
-        alpha_carry_q[dec2_q] <= fwd_result;
-      end
-      if (bnd_we && (b3_win_q == '0)) begin
-        beta_carry_q[dec2_q] <= bwd_result;
-      end
+    end else if (fb_last_q && !flushing) begin
+      alpha_carry_q[dec2_q] <= fwd_result;
     end
   end
 
@@ -287,16 +301,19 @@ module alc_siso
   ) u_fwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (accept),
     .step_i        (in_step_i),
     .load_i        (hi_start_i),
     .load_metrics_i(hi_cfg_i.first ? '0 : alpha_carry_q[hi_cfg_i.dec2]),
     .apply_o       (fwd_apply),
     .metrics_o     (fwd_metrics),
-    .result_o      (fwd_result)
+    .result_o      (fwd_result),
+    // only the backward recursion shares its branch terms
+    // verilator lint_off PINCONNECTEMPTY
+    .prior_o       (),
+    .par_o         ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // ==========================================================================
@@ -337,7 +354,7 @@ module alc_siso
   // Head buffer and backward acquisition
   // ==========================================================================
 
-  logic         [HeadCountW-1:0] head_count_q;
+  logic         [ALC_MAX_PROLOGUE-1:0] head_stored_q;
   logic                          acq_run_q;
   logic                          acq_done_q;
   logic         [           6:0] acq_left_q;
@@ -351,11 +368,11 @@ module alc_siso
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_count_q <= '0;
+      head_stored_q <= '0;
     end else if (hi_start_i) begin
-      head_count_q <= '0;
+      head_stored_q <= '0;
     end else if (fa_head_q) begin
-      head_count_q <= head_count_q + 1'b1;
+      head_stored_q[fa_head_addr_q] <= 1'b1;
     end
   end
 
@@ -373,8 +390,8 @@ module alc_siso
     .wdata_i(fa_step_q)
   );
 
-  // each position is read once the main pass has stored it
-  assign acq_issue = acq_run_q && (acq_left_q != '0) && (HeadCountW'(acq_pos_q) < head_count_q);
+  // each position is read once a prologue or main-pass step has stored it
+  assign acq_issue = acq_run_q && (acq_left_q != '0) && head_stored_q[acq_pos_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,9 +429,7 @@ module alc_siso
   ) u_acq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (acq_valid_q[0]),
     .step_i        (head_rdata),
     .load_i        (hi_start_i),
@@ -423,7 +438,9 @@ module alc_siso
     .metrics_o     (acq_metrics),
     // the finished vector is read from metrics_o
     // verilator lint_off PINCONNECTEMPTY
-    .result_o      ()
+    .result_o      (),
+    .prior_o       (),
+    .par_o         ()
     // verilator lint_on PINCONNECTEMPTY
   );
 
@@ -440,14 +457,43 @@ module alc_siso
   logic                                  pf_take;
   logic                                  bstart_valid_q;
   alc_metrics_t                          bstart_q;
+  logic                                  carry_rd_q;
+  logic                                  carry_pend_q;
+
+  // The beta carry of a decoder is the boundary word of its window 0, so it
+  // is read back once at the start. It is copied because window 0 rewrites
+  // the word before the last window of the same half-iteration reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_rd_q   <= 1'b0;
+      carry_pend_q <= 1'b0;
+    end else begin
+      carry_rd_q   <= hi_start_i && !hi_cfg_i.first;
+      carry_pend_q <= carry_rd_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (carry_pend_q) begin
+      beta_start_q <= bnd_rdata;
+    end
+  end
 
   // Writes come from the backward pipeline and cannot wait, so a prefetch
   // that meets one retries in the next cycle.
   assign pf_issue = active_q && !first_q && !bstart_valid_q && !pf_pend_q &&
-                    (pf_win_q < last_win_q) && !bnd_we;
-  assign bnd_req = bnd_we || pf_issue;
-  assign bnd_addr = bnd_we ? {dec2_q, b3_win_q[WindowWidth-2:0]} :
-                             {dec2_q, pf_win_q[WindowWidth-2:0] + 1'b1};
+                    (pf_win_q < last_win_q) && !bnd_we && !carry_rd_q;
+  assign bnd_req = bnd_we || pf_issue || carry_rd_q;
+
+  always_comb begin
+    if (bnd_we) begin
+      bnd_addr = {dec2_q, b3_win_q};
+    end else if (carry_rd_q) begin
+      bnd_addr = {dec2_q, {(WindowWidth - 1) {1'b0}}};
+    end else begin
+      bnd_addr = {dec2_q, pf_win_q[WindowWidth-2:0] + 1'b1};
+    end
+  end
 
   alc_ram_1rw #(
     .DEPTH(BoundDepth),
@@ -547,21 +593,25 @@ module alc_siso
   end
 
   // read, load and apply stages
-  logic      b1_valid_q;
-  logic      b1_fresh_q;
-  logic      b1_end_q;
-  logic      b1_bank_q;
-  window_t   b1_win_q;
-  logic      b2_valid_q;
-  logic      b2_fresh_q;
-  logic      b2_end_q;
-  window_t   b2_win_q;
-  logic      b3_valid_q;
-  logic      b3_end_q;
-  win_word_t b1_word;
-  win_word_t b2_word_q;
-  win_word_t b3_word_q;
-  logic      bwd_apply;
+  logic           b1_valid_q;
+  logic           b1_fresh_q;
+  logic           b1_end_q;
+  logic           b1_bank_q;
+  bound_index_t   b1_win_q;
+  logic           b2_valid_q;
+  logic           b2_fresh_q;
+  logic           b2_end_q;
+  bound_index_t   b2_win_q;
+  logic           b3_valid_q;
+  logic           b3_end_q;
+  win_word_t      b1_word;
+  alc_metrics_t   b2_alpha_q;
+  alc_step_meta_t b2_meta_q;
+  alc_metrics_t   b3_alpha_q;
+  alc_step_meta_t b3_meta_q;
+  alc_apr_vec_t   bwd_prior;
+  alc_par_vec_t   bwd_par;
+  logic           bwd_apply;
 
   assign b1_word = bank_rdata[b1_bank_q];
 
@@ -589,34 +639,37 @@ module alc_siso
 
   always_ff @(posedge clk_i) begin
     b1_bank_q <= bwd_win_q[0];
-    b1_win_q  <= bwd_win_q;
+    b1_win_q  <= bound_index_t'(bwd_win_q);
     b2_win_q  <= b1_win_q;
     b3_win_q  <= b2_win_q;
     if (b1_valid_q) begin
-      b2_word_q <= b1_word;
+      b2_alpha_q <= b1_word.alpha;
+      b2_meta_q  <= b1_word.meta;
     end
     if (b2_valid_q) begin
-      b3_word_q <= b2_word_q;
+      b3_alpha_q <= b2_alpha_q;
+      b3_meta_q  <= b2_meta_q;
     end
   end
 
   assign bnd_we = b3_valid_q && b3_end_q && !flushing;
 
   alc_acs #(
-    .BACKWARD(1'b1)
+    .BACKWARD   (1'b1),
+    .SHARE_TERMS(1'b1)
   ) u_bwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .fb_taps_i     (code_i.fb_taps),
-    .y_taps_i      (code_i.y_taps),
-    .w_taps_i      (code_i.w_taps),
+    .trellis_i     (trellis_q),
     .step_valid_i  (b1_valid_q),
     .step_i        (b1_word.step),
     .load_i        (b2_fresh_q),
     .load_metrics_i(bload_q),
     .apply_o       (bwd_apply),
     .metrics_o     (bwd_metrics),
-    .result_o      (bwd_result)
+    .result_o      (bwd_result),
+    .prior_o       (bwd_prior),
+    .par_o         (bwd_par)
   );
 
   // ==========================================================================
@@ -626,15 +679,14 @@ module alc_siso
   alc_ext u_ext (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .fb_taps_i(code_i.fb_taps),
-    .y_taps_i (code_i.y_taps),
-    .w_taps_i (code_i.w_taps),
+    .trellis_i(trellis_q),
     .scale_i  (scale_q),
     .valid_i  (b3_valid_q),
-    .alpha_i  (b3_word_q.alpha),
+    .alpha_i  (b3_alpha_q),
     .beta_i   (bwd_metrics),
-    .step_i   (b3_word_q.step),
-    .meta_i   (b3_word_q.meta),
+    .prior_i  (bwd_prior),
+    .par_i    (bwd_par),
+    .meta_i   (b3_meta_q),
     .valid_o  (ext_valid),
     .out_o    (ext_out)
   );
@@ -773,6 +825,9 @@ module alc_siso
   `ALC_ASSERT_IMPLY(a_siso_prefetch_take, pf_take, bstart_valid_q && (pf_win_q == bwd_win_q))
   `ALC_ASSERT_IMPLY(a_siso_load_gap, b1_fresh_q, !(bwd_issue && bwd_fresh_q))
   `ALC_ASSERT_IMPLY(a_siso_acq_head, acq_issue, ALC_COUNT_W'(acq_pos_q) < n_q)
+  `ALC_ASSERT_IMPLY(a_siso_carry_port, carry_rd_q, !bnd_we)
+  `ALC_ASSERT_IMPLY(a_siso_carry_ready, bwd_issue && bwd_fresh_q && bwd_last && !first_q,
+                    !carry_rd_q && !carry_pend_q)
   `ALC_ASSERT_KNOWN(a_siso_ready_known, in_ready_o)
   `ALC_ASSERT_KNOWN(a_siso_out_valid_known, out_valid_o)
 
