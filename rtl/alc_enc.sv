@@ -58,7 +58,7 @@ module alc_enc
 );
 
   localparam int unsigned NumPowers = ALC_MAX_PERIOD;
-  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   typedef logic [ALC_STATE_W-1:0][ALC_STATE_W-1:0] matrix_t;
@@ -86,6 +86,7 @@ module alc_enc
   // ==========================================================================
 
   state_e                          state_q;
+  alc_job_ctx_t                    drain_fields;
   alc_job_ctx_t                    ctx_q;
   alc_status_e                     status_q;
   logic         [  ALC_HALF_W-1:0] half_iters_q;
@@ -106,6 +107,28 @@ module alc_enc
   logic                            decoded;
 
   assign take = drain_valid_i && drain_ready_o;
+
+  // Only the fields read here or by alc_out are kept, so the rest of the
+  // context costs no flops.
+  always_comb begin
+    drain_fields            = '0;
+    drain_fields.tag        = drain_ctx_i.tag;
+    drain_fields.ring       = drain_ctx_i.ring;
+    drain_fields.slot       = drain_ctx_i.slot;
+    drain_fields.n_couples  = drain_ctx_i.n_couples;
+    drain_fields.reenc_mode = drain_ctx_i.reenc_mode;
+    drain_fields.dec_addr   = drain_ctx_i.dec_addr;
+    drain_fields.code_addr  = drain_ctx_i.code_addr;
+    drain_fields.perm       = drain_ctx_i.perm;
+    drain_fields.mask       = drain_ctx_i.mask;
+    drain_fields.circ_row   = drain_ctx_i.circ_row;
+    drain_fields.crc        = drain_ctx_i.crc;
+    drain_fields.code.fb_taps = drain_ctx_i.code.fb_taps;
+    drain_fields.code.y_taps  = drain_ctx_i.code.y_taps;
+    drain_fields.code.w_taps  = drain_ctx_i.code.w_taps;
+    drain_fields.code.period  = drain_ctx_i.code.period;
+    drain_fields.code.swap_en = drain_ctx_i.code.swap_en;
+  end
   assign decoded = (drain_status_i == ALC_ST_OK) || (drain_status_i == ALC_ST_NOT_CONVERGED);
 
   assign drain_ready_o = (state_q == EN_IDLE) && !lookup_busy_i;
@@ -374,7 +397,7 @@ module alc_enc
       unique case (state_q)
         EN_IDLE: begin
           if (take) begin
-            ctx_q        <= drain_ctx_i;
+            ctx_q        <= drain_fields;
             status_q     <= drain_status_i;
             half_iters_q <= drain_half_iters_i;
             write_q      <= decoded;
