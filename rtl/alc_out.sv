@@ -65,8 +65,6 @@ module alc_out
   localparam int unsigned CouplesBeat = ALC_DATA_W / 2;
   localparam int unsigned CoupleIndexW = $clog2(CouplesBeat);
   localparam int unsigned BurstDepth = 2;
-  localparam int unsigned PrefDepth = 4;
-  localparam int unsigned PrefCountW = $clog2(PrefDepth + 1);
   localparam int unsigned PageBeats = 256;
   localparam int unsigned PageBeatW = 9;
   localparam int unsigned RspCountW = 8;
@@ -371,16 +369,17 @@ module alc_out
   // Beat reader
   // ==========================================================================
 
-  logic         [ ALC_LEN_W-1:0] beat_index_q;
-  logic                          fetch;
-  logic                          fetch_last;
-  logic                          fetch_valid_q;
-  logic                          fetch_stream_q;
-  logic                          fetch_last_q;
-  logic         [PrefCountW-1:0] pref_count;
-  alc_wr_beat_t                  pref_in;
+  // The read register of the burst buffer is the beat register of the write
+  // port. A beat is read only when the port is empty or its beat is taken,
+  // and the buffer output holds between reads, so no beat FIFO is needed.
+  logic [ALC_LEN_W-1:0] beat_index_q;
+  logic                 fetch;
+  logic                 fetch_last;
+  logic                 beat_valid_q;
+  logic                 beat_stream_q;
+  logic                 beat_last_q;
 
-  assign fetch      = burst_valid && (32'(pref_count) + 32'(fetch_valid_q) < PrefDepth);
+  assign fetch      = burst_valid && (!beat_valid_q || wr_ready_i);
   assign fetch_last = (beat_index_q == burst_head.len);
   assign burst_pop  = fetch && fetch_last;
 
@@ -393,39 +392,25 @@ module alc_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_index_q   <= '0;
-      fetch_valid_q  <= 1'b0;
-      fetch_stream_q <= 1'b0;
-      fetch_last_q   <= 1'b0;
+      beat_index_q  <= '0;
+      beat_valid_q  <= 1'b0;
+      beat_stream_q <= 1'b0;
+      beat_last_q   <= 1'b0;
     end else begin
-      fetch_valid_q  <= fetch;
-      fetch_stream_q <= burst_head.stream;
-      fetch_last_q   <= fetch_last;
       if (fetch) begin
-        beat_index_q <= fetch_last ? '0 : beat_index_q + 1'b1;
+        beat_index_q  <= fetch_last ? '0 : beat_index_q + 1'b1;
+        beat_valid_q  <= 1'b1;
+        beat_stream_q <= burst_head.stream;
+        beat_last_q   <= fetch_last;
+      end else if (wr_ready_i) begin
+        beat_valid_q <= 1'b0;
       end
     end
   end
 
-  assign pref_in.data = buf_rdata[fetch_stream_q];
-  assign pref_in.last = fetch_last_q;
-
-  alc_fifo #(
-    .WIDTH($bits(alc_wr_beat_t)),
-    .DEPTH(PrefDepth)
-  ) u_beat_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (fetch_valid_q),
-    // verilator lint_off PINCONNECTEMPTY
-    .in_ready_o (),
-    // verilator lint_on PINCONNECTEMPTY
-    .in_data_i  (pref_in),
-    .out_valid_o(wr_valid_o),
-    .out_ready_i(wr_ready_i),
-    .out_data_o (wr_beat_o),
-    .count_o    (pref_count)
-  );
+  assign wr_valid_o     = beat_valid_q;
+  assign wr_beat_o.data = buf_rdata[beat_stream_q];
+  assign wr_beat_o.last = beat_last_q;
 
   // ==========================================================================
   // Stream pointers
@@ -476,7 +461,7 @@ module alc_out
   // An aborted job writes no more bursts but still sends the beats of every
   // granted burst and waits for all responses.
   assign drained = (abort_q || ((finished_q == '1) && (written_q == requested_q))) &&
-                   !req_valid_q && !burst_valid && !fetch_valid_q && !wr_valid_o &&
+                   !req_valid_q && !burst_valid && !wr_valid_o &&
                    (responses_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
