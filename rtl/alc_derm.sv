@@ -39,21 +39,24 @@ module alc_derm
   localparam int unsigned Lanes = ALC_NUM_STREAMS;
   localparam int unsigned MaxWidth = 8;
   localparam int unsigned SumWidth = 10;
-  localparam int unsigned ProdWidth = 17;
   localparam int unsigned RowBitsMax = Lanes * MaxWidth;
   localparam int unsigned BufWidth = ALC_DATA_W + RowBitsMax;
   localparam int unsigned BufCountW = $clog2(BufWidth + 1);
+  localparam int unsigned RingWidth = 2 * ALC_DATA_W;
+  localparam int unsigned RingPtrW = $clog2(RingWidth);
   localparam int unsigned ChunkValues = 384;
   localparam int unsigned ChunkRows = ChunkValues / Lanes;
   localparam int unsigned RowIndexW = $clog2(ChunkRows);
   localparam int unsigned ValueW = 15;
   localparam int unsigned BitCountW = 18;
+  localparam int unsigned MagW = 8;
+  localparam logic [MagW-1:0] LimitDividend = 8'd251;
   localparam int unsigned BeatCountW = 11;
   localparam int unsigned ChunkBeatsW = 5;
   localparam int unsigned PassValuesW = 9;
   localparam int unsigned MaxOutstand = 4;
   localparam int unsigned OutstandW = $clog2(MaxOutstand + 1);
-  localparam int unsigned RowFifoDepth = 8;
+  localparam int unsigned RowFifoDepth = 5;
   localparam int unsigned CreditW = $clog2(RowFifoDepth + 1);
   localparam int unsigned WindowSize = 2 * Lanes;
   localparam int unsigned WindowCountW = $clog2(WindowSize + 1);
@@ -73,7 +76,10 @@ module alc_derm
     ST_DIV,
     ST_SUM,
     ST_MUL,
+    ST_PREFIX,
     ST_BITS,
+    ST_BEATS,
+    ST_LIMIT,
     ST_START,
     ST_RUN,
     ST_DONE
@@ -100,10 +106,11 @@ module alc_derm
   logic        [                 3:0]                 step_q;
   logic        [            RemW-1:0]                 rem_q;
   logic        [     ALC_COUNT_W-1:0]                 quot_q;
-  logic        [          PhaseW-1:0]                 phase_scan_q;
+  logic        [            MagW-1:0]                 limit_q;
   logic        [      PerPeriodW-1:0]                 per_period_q;
   logic        [      PerPeriodW-1:0]                 prefix_q;
   logic        [          ValueW-1:0]                 values_q;
+  logic        [       BitCountW-1:0]                 bits_q;
   logic        [      BeatCountW-1:0]                 beats_q;
   logic        [     ChunkBeatsW-1:0]                 chunk_beats_q;
 
@@ -137,15 +144,26 @@ module alc_derm
   // Stream length
   // ==========================================================================
 
+  logic [     RemW-1:0] divisor;
   logic [     RemW-1:0] rem_shift;
   logic                 rem_fits;
-  logic [          2:0] scan_count;
-  logic [BitCountW-1:0] total_bits;
+  logic [   PhaseW-1:0] phase_q;
+  logic [    Lanes-1:0] transmit;
+  logic [          2:0] need;
+  logic [   ValueW-1:0] values_step;
+  logic [BitCountW-1:0] bits_step;
 
-  assign rem_shift  = {rem_q[RemW-2:0], n_q[step_q]};
-  assign rem_fits   = (rem_shift >= RemW'(mask_q.period));
-  assign scan_count = popcount6(pattern_at(mask_q.pattern, phase_scan_q));
-  assign total_bits = BitCountW'(values_q) * BitCountW'(width_q);
+  // One restoring divider serves N / period and 251 / scale.
+  assign divisor = (state_q == ST_LIMIT) ? RemW'(scale_q) : RemW'(mask_q.period);
+  assign rem_shift = {
+    rem_q[RemW-2:0], (state_q == ST_LIMIT) ? LimitDividend[step_q[2:0]] : n_q[step_q]
+  };
+  assign rem_fits = (rem_shift >= divisor);
+  assign transmit = pattern_at(mask_q.pattern, phase_q);
+  assign need = popcount6(transmit);
+  assign values_step = {values_q[ValueW-2:0], 1'b0} + (quot_q[step_q] ? ValueW'(per_period_q) : '0);
+  assign bits_step = {bits_q[BitCountW-2:0], 1'b0} +
+                     (width_q[step_q[1:0]] ? BitCountW'(values_q) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,10 +177,11 @@ module alc_derm
       step_q        <= '0;
       rem_q         <= '0;
       quot_q        <= '0;
-      phase_scan_q  <= '0;
+      limit_q       <= '0;
       per_period_q  <= '0;
       prefix_q      <= '0;
       values_q      <= '0;
+      bits_q        <= '0;
       beats_q       <= '0;
       chunk_beats_q <= '0;
     end else begin
@@ -178,7 +197,6 @@ module alc_derm
             step_q <= 4'(ALC_COUNT_W - 1);
             rem_q <= '0;
             quot_q <= '0;
-            phase_scan_q <= '0;
             per_period_q <= '0;
             prefix_q <= '0;
             chunk_beats_q <= ChunkBeatsW'({load_ctx_i.llr_width, 1'b0}) +
@@ -189,7 +207,7 @@ module alc_derm
 
         // N / period, one quotient bit per cycle
         ST_DIV: begin
-          rem_q          <= rem_fits ? rem_shift - RemW'(mask_q.period) : rem_shift;
+          rem_q          <= rem_fits ? rem_shift - divisor : rem_shift;
           quot_q[step_q] <= rem_fits;
           step_q         <= step_q - 4'd1;
           if (step_q == '0) begin
@@ -199,24 +217,57 @@ module alc_derm
 
         // values per period and before phase N mod period
         ST_SUM: begin
-          per_period_q <= per_period_q + PerPeriodW'(scan_count);
-          if (RemW'(phase_scan_q) < rem_q) begin
-            prefix_q <= prefix_q + PerPeriodW'(scan_count);
+          per_period_q <= per_period_q + PerPeriodW'(need);
+          if (RemW'(phase_q) < rem_q) begin
+            prefix_q <= prefix_q + PerPeriodW'(need);
           end
-          phase_scan_q <= phase_scan_q + 1'b1;
-          if (phase_scan_q == PhaseW'(mask_q.period - 1'b1)) begin
-            state_q <= ST_MUL;
+          if (phase_q == PhaseW'(mask_q.period - 1'b1)) begin
+            values_q <= '0;
+            step_q   <= 4'(ALC_COUNT_W - 1);
+            state_q  <= ST_MUL;
           end
         end
 
+        // quotient times values per period, shift and add from the top bit
         ST_MUL: begin
-          values_q <= ValueW'(quot_q) * ValueW'(per_period_q) + ValueW'(prefix_q);
+          values_q <= values_step;
+          step_q   <= step_q - 4'd1;
+          if (step_q == '0) begin
+            state_q <= ST_PREFIX;
+          end
+        end
+
+        ST_PREFIX: begin
+          values_q <= values_q + ValueW'(prefix_q);
+          bits_q   <= '0;
+          step_q   <= 4'd3;
           state_q  <= ST_BITS;
         end
 
+        // values times width, one width bit per cycle
         ST_BITS: begin
-          beats_q <= BeatCountW'((total_bits + BitCountW'(ALC_DATA_W - 1)) >> 7);
-          state_q <= ST_START;
+          bits_q <= bits_step;
+          step_q <= step_q - 4'd1;
+          if (step_q == '0) begin
+            state_q <= ST_BEATS;
+          end
+        end
+
+        ST_BEATS: begin
+          beats_q <= BeatCountW'((bits_q + BitCountW'(ALC_DATA_W - 1)) >> 7);
+          rem_q   <= '0;
+          step_q  <= 4'(MagW - 1);
+          state_q <= ST_LIMIT;
+        end
+
+        // largest magnitude that the scale does not saturate, 255 for scale 0
+        ST_LIMIT: begin
+          rem_q                <= rem_fits ? rem_shift - divisor : rem_shift;
+          limit_q[step_q[2:0]] <= rem_fits;
+          step_q               <= step_q - 4'd1;
+          if (step_q == '0) begin
+            state_q <= ST_START;
+          end
         end
 
         ST_START: begin
@@ -266,6 +317,9 @@ module alc_derm
   logic       [ BeatCountW-1:0] beats_after;
   logic                         next_same_q;
   logic                         next_replica_q;
+  logic       [ ALC_ADDR_W-1:0] chunk_base;
+  logic       [ BeatCountW-1:0] chunk_offset;
+  logic       [ ALC_ADDR_W-1:0] chunk_addr;
 
   assign run_start   = (state_q == ST_START);
   assign req_fire    = rd_req_valid_o && rd_req_ready_i;
@@ -274,6 +328,12 @@ module alc_derm
   assign chunk_left  = rq_size_q - rq_offset_q;
   assign next_offset = rq_offset_q + burst_beats;
   assign beats_after = beats_q - next_chunk_q;
+
+  // start of the next pass, the same chunk of the next replica or the next
+  // chunk of replica 0
+  assign chunk_base   = next_replica_q ? addr_q[rq_replica_q+1'b1] : addr_q[0];
+  assign chunk_offset = next_replica_q ? rq_chunk_q : next_chunk_q;
+  assign chunk_addr   = chunk_base + ALC_ADDR_W'({chunk_offset, 4'h0});
 
   always_comb begin
     burst_beats = ChunkBeatsW'(ALC_MAX_BEATS);
@@ -329,12 +389,12 @@ module alc_derm
             end else if (next_replica_q) begin
               rq_offset_q  <= '0;
               rq_replica_q <= rq_replica_q + 1'b1;
-              rq_addr_q    <= addr_q[rq_replica_q+1'b1] + ALC_ADDR_W'({rq_chunk_q, 4'h0});
+              rq_addr_q    <= chunk_addr;
             end else begin
               rq_offset_q <= '0;
               rq_replica_q <= '0;
               rq_chunk_q <= next_chunk_q;
-              rq_addr_q <= addr_q[0] + ALC_ADDR_W'({next_chunk_q, 4'h0});
+              rq_addr_q <= chunk_addr;
               rq_size_q    <= (beats_after < BeatCountW'(chunk_beats_q)) ?
                               ChunkBeatsW'(beats_after) : chunk_beats_q;
               if (next_chunk_q == beats_q) begin
@@ -366,32 +426,34 @@ module alc_derm
   // Unpacking
   // ==========================================================================
 
-  logic [   BufWidth-1:0]               buf_q;
-  logic [  BufCountW-1:0]               buf_count_q;
-  logic                                 pass_valid_q;
-  logic                                 pass_gap_q;
-  logic [            1:0]               pass_replica_q;
-  logic [ChunkBeatsW-1:0]               pass_beats_q;
-  logic [PassValuesW-1:0]               pass_values_q;
-  logic [  RowIndexW-1:0]               pass_row_q;
-  logic [     ValueW-1:0]               stream_values_q;
-  logic [ BeatCountW-1:0]               stream_chunk_q;
-  logic [    CreditW-1:0]               credit_q;
+  logic [            1:0][ALC_DATA_W-1:0] slot_q;
+  logic                                   slot_write_q;
+  logic [   RingPtrW-1:0]                 ring_ptr_q;
+  logic [  BufCountW-1:0]                 buf_count_q;
+  logic                                   pass_valid_q;
+  logic                                   pass_gap_q;
+  logic [            1:0]                 pass_replica_q;
+  logic [ChunkBeatsW-1:0]                 pass_beats_q;
+  logic [PassValuesW-1:0]                 pass_values_q;
+  logic [  RowIndexW-1:0]                 pass_row_q;
+  logic [     ValueW-1:0]                 stream_values_q;
+  logic [ BeatCountW-1:0]                 stream_chunk_q;
+  logic [    CreditW-1:0]                 credit_q;
 
-  logic [  BufCountW-1:0]               row_bits;
-  logic                                 pass_first;
-  logic                                 pass_final;
-  logic                                 last_row;
-  logic                                 extract;
-  logic                                 pass_end;
-  logic                                 beat_take;
-  logic [   BufWidth-1:0]               buf_after;
-  logic [  BufCountW-1:0]               count_after;
-  logic [      Lanes-1:0][MaxWidth-1:0] row_values;
-  logic [     ValueW-1:0]               values_next;
-  logic [ BeatCountW-1:0]               chunk_next;
-  logic [ BeatCountW-1:0]               beats_left_next;
-  logic                                 fifo_pop;
+  logic [  BufCountW-1:0]                 row_bits;
+  logic                                   pass_first;
+  logic                                   pass_final;
+  logic                                   last_row;
+  logic                                   extract;
+  logic                                   pass_end;
+  logic                                   beat_take;
+  logic [  BufCountW-1:0]                 count_after;
+  logic [ RowBitsMax-1:0]                 row_bits_window;
+  logic [      Lanes-1:0][  MaxWidth-1:0] row_values;
+  logic [     ValueW-1:0]                 values_next;
+  logic [ BeatCountW-1:0]                 chunk_next;
+  logic [ BeatCountW-1:0]                 beats_left_next;
+  logic                                   fifo_pop;
 
   assign row_bits = BufCountW'(width_q) * BufCountW'(Lanes);
   assign pass_first = (pass_replica_q == '0);
@@ -409,24 +471,36 @@ module alc_derm
                                  (buf_count_q <= BufCountW'(RowBitsMax))));
   assign beat_take = rd_valid_i && rd_ready_o && !halt && !rd_beat_i.err;
 
+  // The two beat slots form a 256-bit ring read from ring_ptr_q. The
+  // pointer is always even, and the rotation takes its largest step first
+  // so each later stage only keeps the bits the row still needs.
+  always_comb begin
+    logic [RingWidth-1:0] rotated;
+    rotated = slot_q;
+    for (int stage = RingPtrW - 1; stage >= 1; stage--) begin
+      if (ring_ptr_q[stage]) begin
+        rotated = RingWidth'({rotated, rotated} >> (1 << stage));
+      end
+    end
+    row_bits_window = rotated[RowBitsMax-1:0];
+  end
+
   // value v of a row sits at bits v * width
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       unique case (width_q)
-        4'd4:    row_values[lane] = MaxWidth'($signed(buf_q[lane*4+:4]));
-        4'd5:    row_values[lane] = MaxWidth'($signed(buf_q[lane*5+:5]));
-        4'd6:    row_values[lane] = MaxWidth'($signed(buf_q[lane*6+:6]));
-        4'd7:    row_values[lane] = MaxWidth'($signed(buf_q[lane*7+:7]));
-        default: row_values[lane] = buf_q[lane*8+:8];
+        4'd4:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*4+:4]));
+        4'd5:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*5+:5]));
+        4'd6:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*6+:6]));
+        4'd7:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*7+:7]));
+        default: row_values[lane] = row_bits_window[lane*8+:8];
       endcase
     end
   end
 
   always_comb begin
-    buf_after   = buf_q;
     count_after = buf_count_q;
     if (extract) begin
-      buf_after   = buf_q >> row_bits;
       count_after = (buf_count_q >= row_bits) ? buf_count_q - row_bits : '0;
     end
   end
@@ -437,7 +511,8 @@ module alc_derm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_q           <= '0;
+      slot_write_q    <= 1'b0;
+      ring_ptr_q      <= '0;
       buf_count_q     <= '0;
       pass_valid_q    <= 1'b0;
       pass_gap_q      <= 1'b0;
@@ -448,7 +523,8 @@ module alc_derm
       stream_values_q <= '0;
       stream_chunk_q  <= '0;
     end else if (run_start) begin
-      buf_q <= '0;
+      slot_write_q <= 1'b0;
+      ring_ptr_q <= '0;
       buf_count_q <= '0;
       pass_valid_q <= (values_q != '0);
       pass_gap_q <= 1'b0;
@@ -463,9 +539,10 @@ module alc_derm
     end else begin
       pass_gap_q <= pass_end;
       if (pass_end) begin
-        buf_q       <= '0;
-        buf_count_q <= '0;
-        pass_row_q  <= '0;
+        slot_write_q <= 1'b0;
+        ring_ptr_q   <= '0;
+        buf_count_q  <= '0;
+        pass_row_q   <= '0;
         if (!pass_final) begin
           pass_replica_q <= pass_replica_q + 1'b1;
           pass_beats_q   <= (beats_q - stream_chunk_q < BeatCountW'(chunk_beats_q)) ?
@@ -483,14 +560,14 @@ module alc_derm
                              PassValuesW'(values_next) : PassValuesW'(ChunkValues);
         end
       end else begin
-        buf_q       <= buf_after;
         buf_count_q <= count_after;
         if (beat_take) begin
-          buf_q        <= buf_after | (BufWidth'(rd_beat_i.data) << count_after);
+          slot_write_q <= !slot_write_q;
           buf_count_q  <= count_after + BufCountW'(ALC_DATA_W);
           pass_beats_q <= pass_beats_q - 1'b1;
         end
         if (extract) begin
+          ring_ptr_q    <= ring_ptr_q + RingPtrW'(row_bits);
           pass_values_q <= pass_values_q - PassValuesW'(Lanes);
           pass_row_q    <= pass_row_q + 1'b1;
         end
@@ -498,22 +575,32 @@ module alc_derm
     end
   end
 
+  // Bits behind the pointer are stale, never cleared. A beat is taken only
+  // with at most one row left, so it never lands on unread bits.
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      slot_q[slot_write_q] <= rd_beat_i.data;
+    end
+  end
+
   // ==========================================================================
   // Chunk accumulator
   // ==========================================================================
 
-  logic                                          x_valid_q;
-  logic                                          x_first_q;
-  logic                                          x_final_q;
-  logic      [     RowIndexW-1:0]                x_row_q;
-  logic      [         Lanes-1:0][ MaxWidth-1:0] x_values_q;
-  logic      [Lanes*SumWidth-1:0]                acc_rdata;
-  sum_row_t                                      x_sum;
-  logic                                          s1_valid_q;
-  sum_row_t                                      s1_sum_q;
-  logic                                          s2_valid_q;
-  logic      [         Lanes-1:0][ProdWidth-1:0] s2_prod_q;
-  chan_row_t                                     scaled_row;
+  logic                                         x_valid_q;
+  logic                                         x_first_q;
+  logic                                         x_final_q;
+  logic      [     RowIndexW-1:0]               x_row_q;
+  logic      [         Lanes-1:0][MaxWidth-1:0] x_values_q;
+  logic      [Lanes*SumWidth-1:0]               acc_rdata;
+  sum_row_t                                     x_sum;
+  logic                                         s1_valid_q;
+  sum_row_t                                     s1_sum_q;
+  logic                                         s2_valid_q;
+  logic      [         Lanes-1:0]               s2_negative_q;
+  logic      [         Lanes-1:0]               s2_large_q;
+  logic      [         Lanes-1:0][    MagW-1:0] s2_prod_q;
+  chan_row_t                                    scaled_row;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -540,15 +627,17 @@ module alc_derm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_valid_q  <= 1'b0;
-      x_first_q  <= 1'b0;
-      x_final_q  <= 1'b0;
-      x_row_q    <= '0;
-      x_values_q <= '0;
-      s1_valid_q <= 1'b0;
-      s1_sum_q   <= '0;
-      s2_valid_q <= 1'b0;
-      s2_prod_q  <= '0;
+      x_valid_q     <= 1'b0;
+      x_first_q     <= 1'b0;
+      x_final_q     <= 1'b0;
+      x_row_q       <= '0;
+      x_values_q    <= '0;
+      s1_valid_q    <= 1'b0;
+      s1_sum_q      <= '0;
+      s2_valid_q    <= 1'b0;
+      s2_negative_q <= '0;
+      s2_large_q    <= '0;
+      s2_prod_q     <= '0;
     end else begin
       x_valid_q  <= extract;
       x_first_q  <= pass_first;
@@ -559,7 +648,12 @@ module alc_derm
       s1_sum_q   <= x_sum;
       s2_valid_q <= s1_valid_q;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        s2_prod_q[lane] <= ProdWidth'($signed(s1_sum_q[lane]) * $signed({1'b0, scale_q}));
+        logic [SumWidth-1:0] magnitude;
+        magnitude = s1_sum_q[lane][SumWidth-1] ? -s1_sum_q[lane] : s1_sum_q[lane];
+        s2_negative_q[lane] <= s1_sum_q[lane][SumWidth-1];
+        s2_large_q[lane] <= ((magnitude[SumWidth-1:MagW] != '0) && (scale_q != '0)) ||
+                            (magnitude[MagW-1:0] > limit_q);
+        s2_prod_q[lane] <= MagW'(magnitude[MagW-1:0] * MagW'(scale_q));
       end
     end
   end
@@ -568,18 +662,16 @@ module alc_derm
   // LSB scale, round half away and saturate
   // ==========================================================================
 
+  // The scale is applied to the magnitude of the sum. A product of 252 or
+  // more saturates, which is a magnitude above limit_q = floor(251 / scale),
+  // so only the low 8 bits of the product are formed.
   always_comb begin
-    logic signed [ProdWidth-1:0] product;
-    logic        [ProdWidth-1:0] magnitude;
-    logic        [ProdWidth-1:0] rounded;
+    logic [      MagW-1:0] rounded;
+    logic [ALC_CHAN_W-1:0] value;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      product   = s2_prod_q[lane];
-      magnitude = product[ProdWidth-1] ? ProdWidth'(-product) : ProdWidth'(product);
-      rounded   = (magnitude + ProdWidth'(4)) >> 3;
-      if (rounded > ProdWidth'(ALC_CHAN_MAX)) begin
-        rounded = ProdWidth'(ALC_CHAN_MAX);
-      end
-      scaled_row[lane] = product[ProdWidth-1] ? ALC_CHAN_W'(-rounded) : ALC_CHAN_W'(rounded);
+      rounded = s2_prod_q[lane] + MagW'(4);
+      value = s2_large_q[lane] ? ALC_CHAN_W'(ALC_CHAN_MAX) : ALC_CHAN_W'(rounded >> 3);
+      scaled_row[lane] = s2_negative_q[lane] ? -value : value;
     end
   end
 
@@ -620,10 +712,7 @@ module alc_derm
   window_t                                           window_q;
   logic           [WindowCountW-1:0]                 window_count_q;
   logic           [ ALC_COUNT_W-1:0]                 couple_q;
-  logic           [      PhaseW-1:0]                 phase_q;
   logic                                              couples_done_q;
-  logic           [       Lanes-1:0]                 transmit;
-  logic           [             2:0]                 need;
   logic                                              emit;
   logic           [WindowCountW-1:0]                 kept;
   window_t                                           window_shifted;
@@ -634,8 +723,6 @@ module alc_derm
   alc_sys_word_t                                     sys_q;
   alc_par2_word_t                                    par2_q;
 
-  assign transmit = pattern_at(mask_q.pattern, phase_q);
-  assign need = popcount6(transmit);
   assign emit     = (state_q == ST_RUN) && !halt && !couples_done_q &&
                     (window_count_q >= WindowCountW'(need));
   assign kept = window_count_q - (emit ? WindowCountW'(need) : '0);
@@ -650,13 +737,22 @@ module alc_derm
     end
   end
 
+  // Shifts go by whole values, one stage per bit of the count. A row is
+  // popped only with at most one row kept, so three stages place it.
   always_comb begin
+    window_t row_placed;
     window_shifted = window_q;
-    if (emit) begin
-      window_shifted = window_q >> (need * ALC_CHAN_W);
+    row_placed     = window_t'(fifo_row);
+    for (int stage = 0; stage < 3; stage++) begin
+      if (emit && need[stage]) begin
+        window_shifted = window_shifted >> ((1 << stage) * ALC_CHAN_W);
+      end
+      if (kept[stage]) begin
+        row_placed = row_placed << ((1 << stage) * ALC_CHAN_W);
+      end
     end
     if (fifo_pop && !halt) begin
-      window_shifted = window_shifted | (window_t'(fifo_row) << (32'(kept) * ALC_CHAN_W));
+      window_shifted = window_shifted | row_placed;
     end
   end
 
@@ -676,6 +772,12 @@ module alc_derm
     end else begin
       window_q       <= window_shifted;
       window_count_q <= kept + ((fifo_pop && !halt) ? WindowCountW'(Lanes) : '0);
+      // The mask scan of the set-up uses the same phase counter.
+      if (state_q == ST_IDLE) begin
+        phase_q <= '0;
+      end else if (state_q == ST_SUM) begin
+        phase_q <= phase_q + 1'b1;
+      end
       if (emit) begin
         couple_q <= couple_q + 1'b1;
         phase_q  <= (phase_q == PhaseW'(mask_q.period - 1'b1)) ? '0 : phase_q + 1'b1;
@@ -769,6 +871,9 @@ module alc_derm
   `ALC_ASSERT_IMPLY(a_derm_unexpected_beat, rd_valid_i, outstanding_q != '0)
   `ALC_ASSERT(a_derm_credit, credit_q <= CreditW'(RowFifoDepth))
   `ALC_ASSERT(a_derm_buffer, buf_count_q <= BufCountW'(BufWidth))
+  `ALC_ASSERT(a_derm_ring_even, !ring_ptr_q[0])
+  `ALC_ASSERT_IMPLY(a_derm_ring_aligned, beat_take,
+                    RingPtrW'(ring_ptr_q + RingPtrW'(buf_count_q)) == {slot_write_q, 7'd0})
   `ALC_ASSERT(a_derm_window, window_count_q <= WindowCountW'(WindowSize))
   `ALC_ASSERT_IMPLY(a_derm_addr_range, load_we_o, ALC_COUNT_W'(load_addr_o) < n_q)
   `ALC_ASSERT_IMPLY(a_derm_beat_pass, beat_take, pass_beats_q != '0)
