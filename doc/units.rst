@@ -382,7 +382,7 @@ three valid/ready links, listed below.
      - signals
      - meaning
    * - job
-     - job_valid, job_ready, job_ctx, job_status, job_half_iters, job_write
+     - job_valid, job_ready, job_status, job_half_iters, job_write
      - one per drained half, before its couples
    * - couple
      - cpl_valid, cpl_ready, cpl_dec[2], cpl_code[6], cpl_code_en[6], cpl_last
@@ -390,6 +390,11 @@ three valid/ready links, listed below.
    * - summary
      - sum_valid, sum_ready, sum_end_err, sum_chan_errors
      - end-state check and channel error count, after the last couple
+
+alc_out takes the tag, ring, slot, both output addresses, the re-encoding
+mode and the CRC configuration from drain_ctx in the cycle alc_enc takes the
+half (drain_valid and drain_ready both high). alc_out is idle in that cycle,
+and the job link carries no context.
 
 alc_out raises drain_done once the record has been handed over, to both
 alc_core and alc_enc.

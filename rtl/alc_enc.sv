@@ -37,7 +37,6 @@ module alc_enc
   // job towards alc_out
   output logic                                 job_valid_o,
   input  logic                                 job_ready_i,
-  output alc_job_ctx_t                         job_ctx_o,
   output alc_status_e                          job_status_o,
   output logic           [     ALC_HALF_W-1:0] job_half_iters_o,
   output logic                                 job_write_o,
@@ -108,25 +107,18 @@ module alc_enc
 
   logic                            take;
   logic                            decoded;
-  alc_job_ctx_t                    out_fields;
 
   assign take = drain_valid_i && drain_ready_o;
 
-  // Only the fields read here or by alc_out are kept, so the rest of the
-  // context costs no flops.
+  // Only the fields read here are kept, so the rest of the context costs no
+  // flops. alc_out takes its own fields in the same handshake.
   always_comb begin
     drain_fields              = '0;
-    drain_fields.tag          = drain_ctx_i.tag;
-    drain_fields.ring         = drain_ctx_i.ring;
-    drain_fields.slot         = drain_ctx_i.slot;
     drain_fields.n_couples    = drain_ctx_i.n_couples;
     drain_fields.reenc_mode   = drain_ctx_i.reenc_mode;
-    drain_fields.dec_addr     = drain_ctx_i.dec_addr;
-    drain_fields.code_addr    = drain_ctx_i.code_addr;
     drain_fields.perm         = drain_ctx_i.perm;
     drain_fields.mask         = drain_ctx_i.mask;
     drain_fields.circ_row     = drain_ctx_i.circ_row;
-    drain_fields.crc          = drain_ctx_i.crc;
     drain_fields.code.fb_taps = drain_ctx_i.code.fb_taps;
     drain_fields.code.y_taps  = drain_ctx_i.code.y_taps;
     drain_fields.code.w_taps  = drain_ctx_i.code.w_taps;
@@ -141,18 +133,6 @@ module alc_enc
   assign lookup_slot_o = drain_ctx_i.slot;
   assign lookup_tag_o = drain_ctx_i.tag;
   assign lookup_release_o = take;
-
-  // fields that alc_out reads
-  always_comb begin
-    out_fields            = '0;
-    out_fields.tag        = ctx_q.tag;
-    out_fields.ring       = ctx_q.ring;
-    out_fields.slot       = ctx_q.slot;
-    out_fields.reenc_mode = ctx_q.reenc_mode;
-    out_fields.dec_addr   = ctx_q.dec_addr;
-    out_fields.code_addr  = ctx_q.code_addr;
-    out_fields.crc        = ctx_q.crc;
-  end
 
   // ==========================================================================
   // Read stream
@@ -513,7 +493,6 @@ module alc_enc
   end
 
   assign job_valid_o       = (state_q == EN_JOB);
-  assign job_ctx_o         = out_fields;
   assign job_status_o      = status_q;
   assign job_half_iters_o  = half_iters_q;
   assign job_write_o       = write_q;

@@ -9,13 +9,15 @@ module alc_out
 (
   input  logic                               clk_i,
   input  logic                               rst_ni,
+  // drain handshake of alc_enc, where the job's output fields are taken
+  input  logic                               drain_take_i,
+  // Only the ids, addresses, re-encode mode and CRC are read.
+  // verilator lint_off UNUSEDSIGNAL
+  input  alc_job_ctx_t                       drain_ctx_i,
+  // verilator lint_on UNUSEDSIGNAL
   // job from alc_enc
   input  logic                               job_valid_i,
   output logic                               job_ready_o,
-  // Only the ids, addresses, re-encode mode and CRC are read.
-  // verilator lint_off UNUSEDSIGNAL
-  input  alc_job_ctx_t                       job_ctx_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  alc_status_e                        job_status_i,
   input  logic         [     ALC_HALF_W-1:0] job_half_iters_i,
   input  logic                               job_write_i,
@@ -95,6 +97,8 @@ module alc_out
   alc_status_e                    status_q;
   logic        [  ALC_HALF_W-1:0] half_iters_q;
   logic                           write_q;
+  logic                           reenc_on_q;
+  logic                           crc_len_on_q;
   logic                           code_on_q;
   logic                           crc_on_q;
   logic                           end_err_q;
@@ -233,8 +237,8 @@ module alc_out
   ) u_crc (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .cfg_i  (job_ctx_i.crc),
-    .start_i(job_take),
+    .cfg_i  (drain_ctx_i.crc),
+    .start_i(drain_take_i),
     .valid_i(couple_take),
     .data_i ({cpl_dec_i[0], cpl_dec_i[1]}),
     .count_i(2'd2),
@@ -423,14 +427,15 @@ module alc_out
       requested_q <= '0;
       read_q      <= '0;
       finished_q  <= '0;
+    end else if (drain_take_i) begin
+      next_addr_q[StreamDec]  <= drain_ctx_i.dec_addr;
+      next_addr_q[StreamCode] <= drain_ctx_i.code_addr;
     end else if (job_take) begin
-      next_addr_q[StreamDec]  <= job_ctx_i.dec_addr;
-      next_addr_q[StreamCode] <= job_ctx_i.code_addr;
-      written_q               <= '0;
-      requested_q             <= '0;
-      read_q                  <= '0;
-      finished_q[StreamDec]   <= !job_write_i;
-      finished_q[StreamCode]  <= !job_write_i || (job_ctx_i.reenc_mode == ALC_REENC_OFF);
+      written_q              <= '0;
+      requested_q            <= '0;
+      read_q                 <= '0;
+      finished_q[StreamDec]  <= !job_write_i;
+      finished_q[StreamCode] <= !job_write_i || !reenc_on_q;
     end else begin
       for (int unsigned stream = 0; stream < NumOut; stream++) begin
         if (write_beat[stream]) begin
@@ -483,6 +488,8 @@ module alc_out
       tag_q        <= '0;
       ring_q       <= '0;
       slot_q       <= '0;
+      reenc_on_q   <= 1'b0;
+      crc_len_on_q <= 1'b0;
       status_q     <= ALC_ST_OK;
       half_iters_q <= '0;
       write_q      <= 1'b0;
@@ -493,15 +500,19 @@ module alc_out
     end else begin
       unique case (state_q)
         OU_IDLE: begin
+          if (drain_take_i) begin
+            tag_q        <= drain_ctx_i.tag;
+            ring_q       <= drain_ctx_i.ring;
+            slot_q       <= drain_ctx_i.slot;
+            reenc_on_q   <= (drain_ctx_i.reenc_mode != ALC_REENC_OFF);
+            crc_len_on_q <= (drain_ctx_i.crc.len != '0);
+          end
           if (job_take) begin
-            tag_q        <= job_ctx_i.tag;
-            ring_q       <= job_ctx_i.ring;
-            slot_q       <= job_ctx_i.slot;
             status_q     <= job_status_i;
             half_iters_q <= job_half_iters_i;
             write_q      <= job_write_i;
-            code_on_q    <= job_write_i && (job_ctx_i.reenc_mode != ALC_REENC_OFF);
-            crc_on_q     <= job_write_i && (job_ctx_i.crc.len != '0);
+            code_on_q    <= job_write_i && reenc_on_q;
+            crc_on_q     <= job_write_i && crc_len_on_q;
             end_err_q    <= 1'b0;
             errors_q     <= '0;
             state_q      <= job_write_i ? OU_RUN : OU_SUM;
@@ -592,6 +603,7 @@ module alc_out
   `ALC_ASSERT_IMPLY(a_out_abort_no_write, abort_q, write_beat == '0)
   `ALC_ASSERT_IMPLY(a_out_abort_status, rec_valid_o && abort_q,
                     (rec_o.status == ALC_ST_ABORTED) || (rec_o.status == ALC_ST_TIMEOUT))
+  `ALC_ASSERT_IMPLY(a_out_take_idle, drain_take_i, (state_q == OU_IDLE) && !job_valid_i)
   `ALC_ASSERT_IMPLY(a_out_beat_in_buffer, fetch,
                     read_q[burst_head.stream] != written_q[burst_head.stream])
 

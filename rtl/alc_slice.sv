@@ -79,6 +79,7 @@ module alc_slice
 
   logic                                  drain_valid;
   logic                                  drain_ready;
+  logic                                  drain_take;
   alc_job_ctx_t                          drain_ctx;
   alc_status_e                           drain_status;
   logic            [     ALC_HALF_W-1:0] drain_half_iters;
@@ -108,7 +109,6 @@ module alc_slice
 
   logic                                  job_valid;
   logic                                  job_ready;
-  alc_job_ctx_t                          job_ctx;
   alc_status_e                           job_status;
   logic            [     ALC_HALF_W-1:0] job_half_iters;
   logic                                  job_write;
@@ -153,8 +153,9 @@ module alc_slice
   logic                                  drain_abort;
   alc_status_e                           drain_abort_status;
 
-  assign dispatch = disp_valid_i && disp_ready_o;
-  assign rec_take = rec_valid_o && rec_ready_i;
+  assign dispatch   = disp_valid_i && disp_ready_o;
+  assign drain_take = drain_valid && drain_ready;
+  assign rec_take   = rec_valid_o && rec_ready_i;
 
   // Halves are dispatched in strict alternation, as in the core.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,7 +366,6 @@ module alc_slice
     .lookup_release_o  (lookup_release),
     .job_valid_o       (job_valid),
     .job_ready_i       (job_ready),
-    .job_ctx_o         (job_ctx),
     .job_status_o      (job_status),
     .job_half_iters_o  (job_half_iters),
     .job_write_o       (job_write),
@@ -385,9 +385,10 @@ module alc_slice
   alc_out u_out (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .drain_take_i     (drain_take),
+    .drain_ctx_i      (drain_ctx),
     .job_valid_i      (job_valid),
     .job_ready_o      (job_ready),
-    .job_ctx_i        (job_ctx),
     .job_status_i     (job_status),
     .job_half_iters_i (job_half_iters),
     .job_write_i      (job_write),

@@ -97,7 +97,6 @@ module tb_encout;
 
   logic                              job_valid;
   logic                              job_ready;
-  alc_job_ctx_t                      job_ctx;
   alc_status_e                       job_status;
   logic           [  ALC_HALF_W-1:0] job_half_iters;
   logic                              job_write;
@@ -178,7 +177,6 @@ module tb_encout;
     .lookup_release_o  (lookup_release),
     .job_valid_o       (job_valid),
     .job_ready_i       (job_ready),
-    .job_ctx_o         (job_ctx),
     .job_status_o      (job_status),
     .job_half_iters_o  (job_half_iters),
     .job_write_o       (job_write),
@@ -198,9 +196,10 @@ module tb_encout;
   alc_out u_out (
     .clk_i            (clk),
     .rst_ni           (rst_n),
+    .drain_take_i     (drain_valid && drain_ready),
+    .drain_ctx_i      (drain_ctx),
     .job_valid_i      (job_valid),
     .job_ready_o      (job_ready),
-    .job_ctx_i        (job_ctx),
     .job_status_i     (job_status),
     .job_half_iters_i (job_half_iters),
     .job_write_i      (job_write),
