@@ -37,7 +37,6 @@ module alc_enc
   // job towards alc_out
   output logic                                 job_valid_o,
   input  logic                                 job_ready_i,
-  output alc_job_ctx_t                         job_ctx_o,
   output alc_status_e                          job_status_o,
   output logic           [     ALC_HALF_W-1:0] job_half_iters_o,
   output logic                                 job_write_o,
@@ -58,7 +57,7 @@ module alc_enc
 );
 
   localparam int unsigned NumPowers = ALC_MAX_PERIOD;
-  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   typedef logic [ALC_STATE_W-1:0][ALC_STATE_W-1:0] matrix_t;
@@ -86,7 +85,11 @@ module alc_enc
   // ==========================================================================
 
   state_e                          state_q;
+  alc_job_ctx_t                    drain_fields;
+  // The fields left out of drain_fields stay zero.
+  // verilator lint_off UNUSEDSIGNAL
   alc_job_ctx_t                    ctx_q;
+  // verilator lint_on UNUSEDSIGNAL
   alc_status_e                     status_q;
   logic         [  ALC_HALF_W-1:0] half_iters_q;
   logic                            write_q;
@@ -106,6 +109,23 @@ module alc_enc
   logic                            decoded;
 
   assign take = drain_valid_i && drain_ready_o;
+
+  // Only the fields read here are kept, so the rest of the context costs no
+  // flops. alc_out takes its own fields in the same handshake.
+  always_comb begin
+    drain_fields              = '0;
+    drain_fields.n_couples    = drain_ctx_i.n_couples;
+    drain_fields.reenc_mode   = drain_ctx_i.reenc_mode;
+    drain_fields.perm         = drain_ctx_i.perm;
+    drain_fields.mask         = drain_ctx_i.mask;
+    drain_fields.circ_row     = drain_ctx_i.circ_row;
+    drain_fields.code.fb_taps = drain_ctx_i.code.fb_taps;
+    drain_fields.code.y_taps  = drain_ctx_i.code.y_taps;
+    drain_fields.code.w_taps  = drain_ctx_i.code.w_taps;
+    drain_fields.code.period  = drain_ctx_i.code.period;
+    drain_fields.code.swap_en = drain_ctx_i.code.swap_en;
+  end
+
   assign decoded = (drain_status_i == ALC_ST_OK) || (drain_status_i == ALC_ST_NOT_CONVERGED);
 
   assign drain_ready_o = (state_q == EN_IDLE) && !lookup_busy_i;
@@ -374,7 +394,7 @@ module alc_enc
       unique case (state_q)
         EN_IDLE: begin
           if (take) begin
-            ctx_q        <= drain_ctx_i;
+            ctx_q        <= drain_fields;
             status_q     <= drain_status_i;
             half_iters_q <= drain_half_iters_i;
             write_q      <= decoded;
@@ -473,7 +493,6 @@ module alc_enc
   end
 
   assign job_valid_o       = (state_q == EN_JOB);
-  assign job_ctx_o         = ctx_q;
   assign job_status_o      = status_q;
   assign job_half_iters_o  = half_iters_q;
   assign job_write_o       = write_q;

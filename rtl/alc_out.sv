@@ -9,13 +9,15 @@ module alc_out
 (
   input  logic                               clk_i,
   input  logic                               rst_ni,
+  // drain handshake of alc_enc, where the job's output fields are taken
+  input  logic                               drain_take_i,
+  // Only the ids, addresses, re-encode mode and CRC are read.
+  // verilator lint_off UNUSEDSIGNAL
+  input  alc_job_ctx_t                       drain_ctx_i,
+  // verilator lint_on UNUSEDSIGNAL
   // job from alc_enc
   input  logic                               job_valid_i,
   output logic                               job_ready_o,
-  // Only the ids, addresses, re-encode mode and CRC are read.
-  // verilator lint_off UNUSEDSIGNAL
-  input  alc_job_ctx_t                       job_ctx_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  alc_status_e                        job_status_i,
   input  logic         [     ALC_HALF_W-1:0] job_half_iters_i,
   input  logic                               job_write_i,
@@ -65,8 +67,6 @@ module alc_out
   localparam int unsigned CouplesBeat = ALC_DATA_W / 2;
   localparam int unsigned CoupleIndexW = $clog2(CouplesBeat);
   localparam int unsigned BurstDepth = 2;
-  localparam int unsigned PrefDepth = 4;
-  localparam int unsigned PrefCountW = $clog2(PrefDepth + 1);
   localparam int unsigned PageBeats = 256;
   localparam int unsigned PageBeatW = 9;
   localparam int unsigned RspCountW = 8;
@@ -97,6 +97,8 @@ module alc_out
   alc_status_e                    status_q;
   logic        [  ALC_HALF_W-1:0] half_iters_q;
   logic                           write_q;
+  logic                           reenc_on_q;
+  logic                           crc_len_on_q;
   logic                           code_on_q;
   logic                           crc_on_q;
   logic                           end_err_q;
@@ -235,8 +237,8 @@ module alc_out
   ) u_crc (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .cfg_i  (job_ctx_i.crc),
-    .start_i(job_take),
+    .cfg_i  (drain_ctx_i.crc),
+    .start_i(drain_take_i),
     .valid_i(couple_take),
     .data_i ({cpl_dec_i[0], cpl_dec_i[1]}),
     .count_i(2'd2),
@@ -371,16 +373,17 @@ module alc_out
   // Beat reader
   // ==========================================================================
 
-  logic         [ ALC_LEN_W-1:0] beat_index_q;
-  logic                          fetch;
-  logic                          fetch_last;
-  logic                          fetch_valid_q;
-  logic                          fetch_stream_q;
-  logic                          fetch_last_q;
-  logic         [PrefCountW-1:0] pref_count;
-  alc_wr_beat_t                  pref_in;
+  // The read register of the burst buffer is the beat register of the write
+  // port. A beat is read only when the port is empty or its beat is taken,
+  // and the buffer output holds between reads, so no beat FIFO is needed.
+  logic [ALC_LEN_W-1:0] beat_index_q;
+  logic                 fetch;
+  logic                 fetch_last;
+  logic                 beat_valid_q;
+  logic                 beat_stream_q;
+  logic                 beat_last_q;
 
-  assign fetch      = burst_valid && (32'(pref_count) + 32'(fetch_valid_q) < PrefDepth);
+  assign fetch      = burst_valid && (!beat_valid_q || wr_ready_i);
   assign fetch_last = (beat_index_q == burst_head.len);
   assign burst_pop  = fetch && fetch_last;
 
@@ -393,39 +396,25 @@ module alc_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_index_q   <= '0;
-      fetch_valid_q  <= 1'b0;
-      fetch_stream_q <= 1'b0;
-      fetch_last_q   <= 1'b0;
+      beat_index_q  <= '0;
+      beat_valid_q  <= 1'b0;
+      beat_stream_q <= 1'b0;
+      beat_last_q   <= 1'b0;
     end else begin
-      fetch_valid_q  <= fetch;
-      fetch_stream_q <= burst_head.stream;
-      fetch_last_q   <= fetch_last;
       if (fetch) begin
-        beat_index_q <= fetch_last ? '0 : beat_index_q + 1'b1;
+        beat_index_q  <= fetch_last ? '0 : beat_index_q + 1'b1;
+        beat_valid_q  <= 1'b1;
+        beat_stream_q <= burst_head.stream;
+        beat_last_q   <= fetch_last;
+      end else if (wr_ready_i) begin
+        beat_valid_q <= 1'b0;
       end
     end
   end
 
-  assign pref_in.data = buf_rdata[fetch_stream_q];
-  assign pref_in.last = fetch_last_q;
-
-  alc_fifo #(
-    .WIDTH($bits(alc_wr_beat_t)),
-    .DEPTH(PrefDepth)
-  ) u_beat_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (fetch_valid_q),
-    // verilator lint_off PINCONNECTEMPTY
-    .in_ready_o (),
-    // verilator lint_on PINCONNECTEMPTY
-    .in_data_i  (pref_in),
-    .out_valid_o(wr_valid_o),
-    .out_ready_i(wr_ready_i),
-    .out_data_o (wr_beat_o),
-    .count_o    (pref_count)
-  );
+  assign wr_valid_o     = beat_valid_q;
+  assign wr_beat_o.data = buf_rdata[beat_stream_q];
+  assign wr_beat_o.last = beat_last_q;
 
   // ==========================================================================
   // Stream pointers
@@ -438,14 +427,15 @@ module alc_out
       requested_q <= '0;
       read_q      <= '0;
       finished_q  <= '0;
+    end else if (drain_take_i) begin
+      next_addr_q[StreamDec]  <= drain_ctx_i.dec_addr;
+      next_addr_q[StreamCode] <= drain_ctx_i.code_addr;
     end else if (job_take) begin
-      next_addr_q[StreamDec]  <= job_ctx_i.dec_addr;
-      next_addr_q[StreamCode] <= job_ctx_i.code_addr;
-      written_q               <= '0;
-      requested_q             <= '0;
-      read_q                  <= '0;
-      finished_q[StreamDec]   <= !job_write_i;
-      finished_q[StreamCode]  <= !job_write_i || (job_ctx_i.reenc_mode == ALC_REENC_OFF);
+      written_q              <= '0;
+      requested_q            <= '0;
+      read_q                 <= '0;
+      finished_q[StreamDec]  <= !job_write_i;
+      finished_q[StreamCode] <= !job_write_i || !reenc_on_q;
     end else begin
       for (int unsigned stream = 0; stream < NumOut; stream++) begin
         if (write_beat[stream]) begin
@@ -476,7 +466,7 @@ module alc_out
   // An aborted job writes no more bursts but still sends the beats of every
   // granted burst and waits for all responses.
   assign drained = (abort_q || ((finished_q == '1) && (written_q == requested_q))) &&
-                   !req_valid_q && !burst_valid && !fetch_valid_q && !wr_valid_o &&
+                   !req_valid_q && !burst_valid && !wr_valid_o &&
                    (responses_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,6 +488,8 @@ module alc_out
       tag_q        <= '0;
       ring_q       <= '0;
       slot_q       <= '0;
+      reenc_on_q   <= 1'b0;
+      crc_len_on_q <= 1'b0;
       status_q     <= ALC_ST_OK;
       half_iters_q <= '0;
       write_q      <= 1'b0;
@@ -508,15 +500,19 @@ module alc_out
     end else begin
       unique case (state_q)
         OU_IDLE: begin
+          if (drain_take_i) begin
+            tag_q        <= drain_ctx_i.tag;
+            ring_q       <= drain_ctx_i.ring;
+            slot_q       <= drain_ctx_i.slot;
+            reenc_on_q   <= (drain_ctx_i.reenc_mode != ALC_REENC_OFF);
+            crc_len_on_q <= (drain_ctx_i.crc.len != '0);
+          end
           if (job_take) begin
-            tag_q        <= job_ctx_i.tag;
-            ring_q       <= job_ctx_i.ring;
-            slot_q       <= job_ctx_i.slot;
             status_q     <= job_status_i;
             half_iters_q <= job_half_iters_i;
             write_q      <= job_write_i;
-            code_on_q    <= job_write_i && (job_ctx_i.reenc_mode != ALC_REENC_OFF);
-            crc_on_q     <= job_write_i && (job_ctx_i.crc.len != '0);
+            code_on_q    <= job_write_i && reenc_on_q;
+            crc_on_q     <= job_write_i && crc_len_on_q;
             end_err_q    <= 1'b0;
             errors_q     <= '0;
             state_q      <= job_write_i ? OU_RUN : OU_SUM;
@@ -607,6 +603,7 @@ module alc_out
   `ALC_ASSERT_IMPLY(a_out_abort_no_write, abort_q, write_beat == '0)
   `ALC_ASSERT_IMPLY(a_out_abort_status, rec_valid_o && abort_q,
                     (rec_o.status == ALC_ST_ABORTED) || (rec_o.status == ALC_ST_TIMEOUT))
+  `ALC_ASSERT_IMPLY(a_out_take_idle, drain_take_i, (state_q == OU_IDLE) && !job_valid_i)
   `ALC_ASSERT_IMPLY(a_out_beat_in_buffer, fetch,
                     read_q[burst_head.stream] != written_q[burst_head.stream])
 
