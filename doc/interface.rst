@@ -812,10 +812,12 @@ Writing 1 to a ring's CTRL.ABORT stops its fetches. Descriptors already
 passed by CONS and not yet dispatched complete with ABORTED. Jobs of that
 ring in the cores stop at their unit's next step boundary, let their
 outstanding memory transfers finish with the data discarded, and complete
-with ABORTED. The other half of each core is not disturbed. When the last
-record of the ring has been handed over and no descriptor read of it is
-outstanding, the ring is disabled, CTRL.ABORT reads 0 and
-IRQ_STATUS.ABORT_DONE of the ring is set. A descriptor already rejected by
+with ABORTED. The other half of each core is not disturbed. When the write
+response of the last record of the ring has returned and no descriptor read
+of it is outstanding, the ring is disabled, CTRL.ABORT reads 0 and
+IRQ_STATUS.ABORT_DONE of the ring is set. Every record of the ring is then in
+the completion ring below PROD. A full or disabled completion ring or a
+pending CWERR therefore delays ABORT_DONE. A descriptor already rejected by
 validation keeps its rejection status. Descriptors between CONS and PROD that
 were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.

@@ -270,8 +270,8 @@ module alc_jobq
   // Records
   // ==========================================================================
 
-  logic                  handed;
-  logic [ALC_RING_W-1:0] handed_ring;
+  logic                  written;
+  logic [ALC_RING_W-1:0] written_ring;
   logic                  record_done;
   logic                  job_err;
   logic                  cwrite_err;
@@ -287,8 +287,8 @@ module alc_jobq
       .local_valid_i (local_valid),
       .local_ready_o (local_ready),
       .local_i       (local_record),
-      .handed_o      (handed),
-      .handed_ring_o (handed_ring),
+      .written_o     (written),
+      .written_ring_o(written_ring),
       .cring_cfg_i   (cring_cfg_i),
       .cring_clear_i (cring_clear_i),
       .cring_prod_o  (cring_prod_o),
@@ -310,6 +310,10 @@ module alc_jobq
   // ==========================================================================
   // Jobs per ring and abort completion
   // ==========================================================================
+
+  // A job counts until the write response of its record, so every record of
+  // an aborted ring is in memory before ABORT_DONE. A record handed over but
+  // not yet written still holds the abort open.
 
   logic [ALC_NUM_RINGS-1:0][JobCountWidth-1:0] ring_jobs_q;
   logic [ALC_NUM_RINGS-1:0]                    abort_done_q;
@@ -334,7 +338,7 @@ module alc_jobq
       for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
         ring_jobs_q[ring] <= ring_jobs_q[ring] +
                              JobCountWidth'(desc_take && (desc_ring == ALC_RING_W'(ring))) -
-                             JobCountWidth'(handed && (handed_ring == ALC_RING_W'(ring)));
+                             JobCountWidth'(written && (written_ring == ALC_RING_W'(ring)));
       end
       abort_done_q <= abort_finished & ~abort_done_q;
     end
@@ -365,7 +369,7 @@ module alc_jobq
 
   for (genvar ring = 0; ring < ALC_NUM_RINGS; ring++) begin : g_ring_checks
     `ALC_ASSERT_IMPLY(a_jobq_ring_jobs_underflow,
-                      handed && (handed_ring == ALC_RING_W'(ring)) &&
+                      written && (written_ring == ALC_RING_W'(ring)) &&
                       !(desc_take && (desc_ring == ALC_RING_W'(ring))),
                       ring_jobs_q[ring] != '0)
   end

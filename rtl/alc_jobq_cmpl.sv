@@ -20,8 +20,8 @@ module alc_jobq_cmpl
     input  logic                         local_valid_i,
     output logic                         local_ready_o,
     input  alc_record_t                  local_i,
-    output logic                         handed_o,
-    output logic        [ALC_RING_W-1:0] handed_ring_o,
+    output logic                         written_o,
+    output logic        [ALC_RING_W-1:0] written_ring_o,
 
     // completion ring
     input  alc_cring_cfg_t                  cring_cfg_i,
@@ -102,8 +102,6 @@ module alc_jobq_cmpl
   assign push          = live_q && grant_valid && fifo_in_ready;
   assign rec_ready_o   = source_grant[NUM_CORES-1:0] & {NUM_CORES{live_q && fifo_in_ready}};
   assign local_ready_o = source_grant[NUM_CORES] && live_q && fifo_in_ready;
-  assign handed_o      = push;
-  assign handed_ring_o = granted.ring;
 
   alc_fifo #(
       .WIDTH($bits(alc_record_t)),
@@ -151,6 +149,9 @@ module alc_jobq_cmpl
   assign written = (state_q == C_RESP) && wr_rsp_valid_i && !wr_rsp_err_i;
   assign failed = (state_q == C_RESP) && wr_rsp_valid_i && wr_rsp_err_i;
   assign pop = written;
+
+  assign written_o = written;
+  assign written_ring_o = head.ring;
 
   logic [ALC_ADDR_W-1:0] addr_q;
 

@@ -897,6 +897,7 @@ module tb_ctrl;
       "cwerr":    test_cwerr();
       "descerr":  test_descerr();
       "abort":    test_abort();
+      "abortdone": test_abortdone();
       "prio":     test_prio();
       "midreset": test_midreset();
       "stale":    test_stale();

@@ -45,6 +45,7 @@ module tb_ctrl_mem
   int unsigned     wr_beat_index;
   bit              wr_burst_err;
   int unsigned     max_latency = 40;
+  int unsigned     rsp_delay = 0;
   int unsigned     ready_percent = 70;
   int unsigned     max_reads_seen;
   int unsigned     reads_in_flight;
@@ -180,7 +181,7 @@ module tb_ctrl_mem
         end
         if (wr_beat_index == wr_queue[0].beats) begin
           resp_t resp;
-          resp.due = cycle + 2 + $urandom_range(max_latency);
+          resp.due = cycle + 2 + rsp_delay + $urandom_range(max_latency);
           resp.err = wr_burst_err;
           rsp_queue.push_back(resp);
           void'(wr_queue.pop_front());

@@ -854,6 +854,44 @@
   endtask
 
   // ==========================================================================
+  // Abort done after the last record write
+  // ==========================================================================
+
+  // Record write responses are held back so that the last records of the
+  // aborted ring are still in flight when the cores hand them over.
+  task automatic test_abortdone();
+    logic [31:0] value;
+    logic [31:0] cons;
+    load_standard_profiles();
+    setup_cring(5);
+    setup_ring(1, 5);
+    core_delay = 2000;
+    for (int index = 0; index < 12; index++) begin
+      alc_desc_t desc;
+      desc = base_desc(48, 0);
+      submit(1, desc);
+      alt_status[tag_counter - 1] = 'h24;
+      exp_status[tag_counter - 1] = 'h00;
+    end
+    wait_cycles(600);
+    u_mem.rsp_delay = 300;
+    wr(ring_reg(1, ALC_RING_CTRL), 32'h3);
+    do begin
+      rd(ALC_REG_IRQ_STATUS, value);
+    end while (!value[5]);
+    rd(ring_reg(1, ALC_RING_CONS), cons);
+    drain_records();
+    check(records_total == cons, $sformatf("%0d of %0d records in the ring at ABORT_DONE",
+                                           records_total, cons));
+    u_mem.rsp_delay = 0;
+    wait_cycles(2000);
+    drain_records();
+    check(records_total == cons, $sformatf("%0d records for %0d passed descriptors",
+                                           records_total, cons));
+    expect_reg(ring_reg(1, ALC_RING_CTRL), 0);
+  endtask
+
+  // ==========================================================================
   // Disable and abort with descriptor reads in flight
   // ==========================================================================
 

@@ -115,7 +115,6 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
 | DMA proofs bounded only | the alc_dma read and write proofs of `make formal` are bounded at depths 12 to 14, too shallow to reach the 16-read and 8-write limits |
 | watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
-| ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it |
 | one read client reaches 0.5 beat per clock | alc_dma keeps one output register per client; two or more clients reach 1.0 |
 | a granted writer that delays its first beat holds the write path | the client contract forbids it, but only gaps after the first beat are asserted |
 | replica throughput not measured | no test runs the throughput point with several replicas |
