@@ -55,7 +55,7 @@ test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUP
                    abort, large
 test-dma           tb_dma random (three seeds), throughput, stall       5 and 17 clients
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
-                   descerr, abort, prio, midreset
+                   descerr, abort, abortdone, prio, midreset
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
@@ -93,7 +93,7 @@ Early stop by CRC, stability or either    core crc, core small (stable jobs)
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
-Ring abort                                abort, ctrl abort, core abort
+Ring abort                                abort, ctrl abort, ctrl abortdone, core abort
 Watchdog timeout                          watchdog
 Profile disabled and rewritten            profile_swap, ctrl profswap
 LLR read and decision write SLVERR        errors, tb_dma random

@@ -186,14 +186,16 @@ module alc_jobq_fetch
   // Beat assembly
   // ==========================================================================
 
-  logic [NumBuffers-1:0][ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] beats_q;
-  logic [NumBuffers-1:0][    ALC_SLOT_W-1:0]                 entry_slot_q;
-  logic [NumBuffers-1:0]                                     entry_err_q;
-  logic [ BeatWidth-1:0]                                     beat_q;
-  logic                                                      err_q;
-  logic                                                      beat_take;
-  logic                                                      keep;
-  logic                                                      live_q;
+  localparam int unsigned StoreDepth = NumBuffers * ALC_DESC_BEATS;
+  localparam int unsigned StoreAddrWidth = BufferWidth + BeatWidth;
+
+  logic [NumBuffers-1:0][ALC_SLOT_W-1:0] entry_slot_q;
+  logic [NumBuffers-1:0]                 entry_err_q;
+  logic [ BeatWidth-1:0]                 beat_q;
+  logic                                  err_q;
+  logic                                  beat_take;
+  logic                                  keep;
+  logic                                  live_q;
 
   // every read owns a buffer from issue on, so beats are never refused
   assign rd_ready_o = live_q;
@@ -222,11 +224,24 @@ module alc_jobq_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      beats_q[order_head.index][beat_q] <= rd_beat_i.data;
-    end
-  end
+  // descriptor beats, one line per beat of every buffer
+  logic                      store_re;
+  logic [StoreAddrWidth-1:0] store_raddr;
+  logic [    ALC_DATA_W-1:0] store_rdata;
+
+  alc_ram_1r1w #(
+      .DEPTH(StoreDepth),
+      .WIDTH(ALC_DATA_W)
+  ) u_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata),
+      .we_i   (beat_take),
+      .waddr_i({order_head.index, beat_q}),
+      .wdata_i(rd_beat_i.data)
+  );
 
   // ==========================================================================
   // Queues per ring
@@ -323,8 +338,112 @@ module alc_jobq_fetch
     end
   end
 
-  assign desc_valid_o  = sel_valid_q && used_q[sel_index_q];
-  assign desc_o        = alc_desc_t'(beats_q[sel_index_q]);
+  // ==========================================================================
+  // Descriptor load
+  // ==========================================================================
+
+  logic                                           target_valid;
+  logic                                           restart;
+  logic                                           load_valid_q;
+  logic      [   BufferWidth-1:0]                 load_index_q;
+  logic                                           reading_q;
+  logic      [     BeatWidth-1:0]                 read_beat_q;
+  logic                                           arrive_q;
+  logic      [     BeatWidth-1:0]                 arrive_beat_q;
+  logic                                           full_q;
+  logic                                           capture_start;
+  logic                                           capture_beat;
+  logic                                           capturing_q;
+  logic                                           fill;
+  logic      [     BeatWidth-1:0]                 fill_beat;
+  logic      [    ALC_DATA_W-1:0]                 fill_data;
+  logic      [ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] desc_q;
+  alc_desc_t                                      desc_full;
+
+  // The picked buffer is read into the output register one beat per cycle.
+  // A new pick restarts the load, so a lower ring still overtakes a
+  // descriptor that waits in the register.
+  assign target_valid = sel_valid_q && used_q[sel_index_q];
+  assign restart = target_valid && (!load_valid_q || (load_index_q != sel_index_q));
+  assign store_re = restart || reading_q;
+  assign store_raddr = restart ? {sel_index_q, BeatWidth'(0)} : {load_index_q, read_beat_q};
+
+  // An idle register also captures the burst arriving from memory, so the
+  // first descriptor after a quiet spell is offered without the read back.
+  assign capture_start = beat_take && (beat_q == '0) && !load_valid_q && !sel_valid_q && !(|queued);
+  assign capture_beat = beat_take && (capture_start || capturing_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q  <= 1'b0;
+      load_index_q  <= '0;
+      reading_q     <= 1'b0;
+      read_beat_q   <= '0;
+      arrive_q      <= 1'b0;
+      arrive_beat_q <= '0;
+      full_q        <= 1'b0;
+      capturing_q   <= 1'b0;
+    end else begin
+      arrive_q      <= store_re;
+      arrive_beat_q <= restart ? BeatWidth'(0) : read_beat_q;
+      if (take) begin
+        load_valid_q <= 1'b0;
+        reading_q    <= 1'b0;
+        full_q       <= 1'b0;
+        capturing_q  <= 1'b0;
+      end else if (restart) begin
+        load_valid_q <= 1'b1;
+        load_index_q <= sel_index_q;
+        reading_q    <= 1'b1;
+        read_beat_q  <= BeatWidth'(1);
+        full_q       <= 1'b0;
+        capturing_q  <= 1'b0;
+      end else if (capture_start) begin
+        load_valid_q <= 1'b1;
+        load_index_q <= order_head.index;
+        capturing_q  <= 1'b1;
+        full_q       <= 1'b0;
+      end else begin
+        if (capturing_q && burst_done) begin
+          load_valid_q <= keep;
+          capturing_q  <= 1'b0;
+          full_q       <= keep;
+        end
+        if (store_re) begin
+          read_beat_q <= read_beat_q + 1'b1;
+          if (read_beat_q == BeatWidth'(ALC_DESC_BEATS - 1)) begin
+            reading_q <= 1'b0;
+          end
+        end
+        if (arrive_q && (arrive_beat_q == BeatWidth'(ALC_DESC_BEATS - 1))) begin
+          full_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fill      = capture_beat || arrive_q;
+  assign fill_beat = capture_beat ? beat_q : arrive_beat_q;
+  assign fill_data = capture_beat ? rd_beat_i.data : store_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (fill) begin
+      desc_q[fill_beat] <= fill_data;
+    end
+  end
+
+  // reserved fields are not kept
+  always_comb begin
+    desc_full            = alc_desc_t'(desc_q);
+    desc_full.reserved0  = '0;
+    desc_full.reserved0a = '0;
+    desc_full.reserved0b = '0;
+    desc_full.reserved1  = '0;
+    desc_full.reserved3  = '0;
+  end
+
+  assign desc_valid_o  = target_valid && full_q && (load_index_q == sel_index_q);
+  assign desc_o        = desc_full;
   assign desc_ring_o   = sel_ring_q;
   assign desc_slot_o   = entry_slot_q[sel_index_q];
   assign desc_err_o    = entry_err_q[sel_index_q];
@@ -404,6 +523,10 @@ module alc_jobq_fetch
   `ALC_ASSERT_IMPLY(a_fetch_alloc_free, issue, !used_q[alloc_index])
   `ALC_ASSERT_IMPLY(a_fetch_alloc_allowed, issue, free_count > BufferCountWidth'(issue_ring))
   `ALC_ASSERT_IMPLY(a_fetch_burst_owned, beat_take, used_q[order_head.index])
+  `ALC_ASSERT_IMPLY(a_fetch_load_owned, full_q, load_valid_q && used_q[load_index_q])
+  `ALC_ASSERT_IMPLY(a_fetch_load_done, full_q, !reading_q && !capturing_q)
+  `ALC_ASSERT_IMPLY(a_fetch_fill_one, capture_beat, !arrive_q && !restart)
+  `ALC_ASSERT_IMPLY(a_fetch_capture_head, capturing_q, order_head.index == load_index_q)
   `ALC_ASSERT_IMPLY(a_fetch_queue_room, |queue_push, |(queue_push & queue_room))
   `ALC_ASSERT_IMPLY(a_fetch_offer_queued, desc_valid_o,
                     queued[desc_ring_o] && (head_index[desc_ring_o] == sel_index_q))

@@ -112,27 +112,24 @@ module alc_jobq_valid
     logic mask_idx_bad;
   } static_t;
 
-  state_e                                             state_q;
-  alc_job_ctx_t                                       ctx_q;
-  static_t                                            static_q;
-  logic         [ ALC_PROFILE_W-1:0]                  profile_q;
-  logic         [ALC_MASK_IDX_W-1:0]                  mask_idx_q;
-  logic         [     StepWidth-1:0]                  req_step_q;
-  logic         [     StepWidth-1:0]                  ret_step_q;
-  logic         [  ALC_PERIOD_W-1:0]                  crc_len_q;
-  logic         [               6:0]                  circ_valid_q;
-  logic         [   ALC_INDEX_W-1:0]                  p0_q;
-  logic         [               3:0][ALC_INDEX_W-1:0] q_q;
-  alc_status_e                                        status_q;
+  state_e                                          state_q;
+  alc_job_ctx_t                                    ctx_q;
+  static_t                                         static_q;
+  logic         [ ALC_PROFILE_W-1:0]               profile_q;
+  logic         [ALC_MASK_IDX_W-1:0]               mask_idx_q;
+  logic         [     StepWidth-1:0]               req_step_q;
+  logic         [     StepWidth-1:0]               ret_step_q;
+  logic         [               6:0]               circ_valid_q;
+  alc_status_e                                     status_q;
 
   // ==========================================================================
   // Checks on the descriptor alone
   // ==========================================================================
 
-  static_t                                            entry_static;
-  logic                                               entry_n_bad;
-  logic         [      NumAddrs-1:0][   AddrBits-1:0] entry_addrs;
-  logic         [      NumAddrs-1:0]                  entry_addr_used;
+  static_t                                         entry_static;
+  logic                                            entry_n_bad;
+  logic         [      NumAddrs-1:0][AddrBits-1:0] entry_addrs;
+  logic         [      NumAddrs-1:0]               entry_addr_used;
 
   always_comb begin
     for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
@@ -186,9 +183,9 @@ module alc_jobq_valid
   // N, P0 and Q0 to Q3 modulo the trellis period
   always_comb begin
     rem_value[0] = ctx_q.n_couples;
-    rem_value[1] = ALC_COUNT_W'(p0_q);
+    rem_value[1] = ALC_COUNT_W'(ctx_q.perm.p0);
     for (int unsigned index = 0; index < 3; index++) begin
-      rem_value[2+index] = ALC_COUNT_W'(q_q[index]);
+      rem_value[2+index] = ALC_COUNT_W'(ctx_q.perm.q[index]);
     end
     rem_value[5] = ALC_COUNT_W'(prof_rd_data_i[ALC_INDEX_W-1:0]);
   end
@@ -245,18 +242,18 @@ module alc_jobq_valid
   assign n_value    = ctx_q.n_couples;
 
   always_comb begin
-    perm_range_bad = (ALC_COUNT_W'(p0_q) >= n_value);
+    perm_range_bad = (ALC_COUNT_W'(ctx_q.perm.p0) >= n_value);
     for (int unsigned index = 0; index < 4; index++) begin
-      if (ALC_COUNT_W'(q_q[index]) >= n_value) begin
+      if (ALC_COUNT_W'(ctx_q.perm.q[index]) >= n_value) begin
         perm_range_bad = 1'b1;
       end
     end
 
     // (P0 r + Q[r]) mod 4 without a multiplier
-    residue[0]        = q_q[0][1:0];
-    residue[1]        = p0_q[1:0] + q_q[1][1:0];
-    residue[2]        = {p0_q[0], 1'b0} + q_q[2][1:0];
-    residue[3]        = p0_q[1:0] + {p0_q[0], 1'b0} + q_q[3][1:0];
+    residue[0]        = ctx_q.perm.q[0][1:0];
+    residue[1]        = ctx_q.perm.p0[1:0] + ctx_q.perm.q[1][1:0];
+    residue[2]        = {ctx_q.perm.p0[0], 1'b0} + ctx_q.perm.q[2][1:0];
+    residue[3]        = ctx_q.perm.p0[1:0] + {ctx_q.perm.p0[0], 1'b0} + ctx_q.perm.q[3][1:0];
     residues_distinct = 1'b1;
     for (int unsigned first = 0; first < 4; first++) begin
       for (int unsigned second = first + 1; second < 4; second++) begin
@@ -265,7 +262,8 @@ module alc_jobq_valid
         end
       end
     end
-    q_equal = (q_q[0] == q_q[1]) && (q_q[0] == q_q[2]) && (q_q[0] == q_q[3]);
+    q_equal = (ctx_q.perm.q[0] == ctx_q.perm.q[1]) && (ctx_q.perm.q[0] == ctx_q.perm.q[2]) &&
+              (ctx_q.perm.q[0] == ctx_q.perm.q[3]);
 
     if (n_value[1:0] == 2'd0) begin
       perm_bad = perm_range_bad || !gcd_coprime || !residues_distinct;
@@ -275,8 +273,8 @@ module alc_jobq_valid
 
     mask_bad = static_q.mask_idx_bad || (ctx_q.mask.period == '0) ||
                (ctx_q.mask.period > ALC_PERIOD_W'(ALC_MASK_LEN));
-    mode_bad = static_q.reenc_bad || (crc_len_q > ALC_PERIOD_W'(ALC_CRC_W)) ||
-               (ctx_q.es_mode[1] && (crc_len_q == '0));
+    mode_bad = static_q.reenc_bad || (ctx_q.crc.len > ALC_PERIOD_W'(ALC_CRC_W)) ||
+               (ctx_q.es_mode[1] && (ctx_q.crc.len == '0));
     code_bad = (ctx_q.code.period == '0) || (ctx_q.code.prologue > 7'(ALC_MAX_PROLOGUE));
     circ_bad = !circ_valid_q[ctx_q.perm.n_mod_p];
 
@@ -364,44 +362,24 @@ module alc_jobq_valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= V_IDLE;
-      ctx_q        <= '0;
       static_q     <= '0;
       profile_q    <= '0;
       mask_idx_q   <= '0;
       req_step_q   <= '0;
       ret_step_q   <= '0;
-      crc_len_q    <= '0;
       circ_valid_q <= '0;
-      p0_q         <= '0;
-      q_q          <= '0;
       status_q     <= ALC_ST_OK;
     end else begin
       unique case (state_q)
         V_IDLE: begin
           if (desc_take) begin
-            ctx_q            <= '0;
-            ctx_q.tag        <= desc_err_i ? '0 : desc_i.tag;
-            ctx_q.ring       <= desc_ring_i;
-            ctx_q.slot       <= desc_slot_i;
-            ctx_q.n_couples  <= desc_i.n_couples;
-            ctx_q.iterations <= desc_i.iterations;
-            ctx_q.es_mode    <= desc_i.es_mode;
-            ctx_q.llr_width  <= desc_i.llr_width;
-            ctx_q.lsb_scale  <= desc_i.lsb_scale;
-            ctx_q.replicas   <= desc_i.replicas;
-            ctx_q.reenc_mode <= desc_i.reenc_mode;
-            for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
-              ctx_q.llr_addr[replica] <= desc_i.llr_addr[replica][ALC_ADDR_W-1:0];
-            end
-            ctx_q.dec_addr  <= desc_i.dec_addr[ALC_ADDR_W-1:0];
-            ctx_q.code_addr <= desc_i.code_addr[ALC_ADDR_W-1:0];
-            static_q        <= entry_static;
-            profile_q       <= desc_i.profile;
-            mask_idx_q      <= desc_i.mask;
-            req_step_q      <= '0;
-            ret_step_q      <= '0;
-            status_q        <= entry_status;
-            state_q         <= entry_reject ? V_REJECT : V_READ;
+            static_q   <= entry_static;
+            profile_q  <= desc_i.profile;
+            mask_idx_q <= desc_i.mask;
+            req_step_q <= '0;
+            ret_step_q <= '0;
+            status_q   <= entry_status;
+            state_q    <= entry_reject ? V_REJECT : V_READ;
           end
         end
 
@@ -411,53 +389,12 @@ module alc_jobq_valid
           end
           if (ret_take) begin
             ret_step_q <= ret_step_q + 1'b1;
-            if (ret_step_q == StepWidth'(StepCode)) begin
-              ctx_q.code <= alc_code_t'({
-                prof_rd_data_i[2:0],
-                prof_rd_data_i[7:4],
-                prof_rd_data_i[11:8],
-                prof_rd_data_i[14:12],
-                prof_rd_data_i[16],
-                prof_rd_data_i[17],
-                prof_rd_data_i[30:24]
-              });
-            end else if (ret_step_q == StepWidth'(StepP0)) begin
-              p0_q          <= prof_rd_data_i[ALC_INDEX_W-1:0];
-              ctx_q.perm.p0 <= prof_rd_data_i[ALC_INDEX_W-1:0];
-            end else if (ret_step_q < StepWidth'(StepCrcPoly)) begin
-              q_q[q_index]          <= prof_rd_data_i[ALC_INDEX_W-1:0];
-              ctx_q.perm.q[q_index] <= prof_rd_data_i[ALC_INDEX_W-1:0];
-            end else if (ret_step_q == StepWidth'(StepCrcPoly)) begin
-              ctx_q.crc.poly <= prof_rd_data_i;
-            end else if (ret_step_q == StepWidth'(StepCrcInit)) begin
-              ctx_q.crc.init <= prof_rd_data_i;
-            end else if (ret_step_q == StepWidth'(StepCrcLen)) begin
-              crc_len_q     <= prof_rd_data_i[ALC_PERIOD_W-1:0];
-              ctx_q.crc.len <= prof_rd_data_i[ALC_CRC_LEN_W-1:0];
-            end else if (ret_step_q == StepWidth'(StepCircValid)) begin
+            if (ret_step_q == StepWidth'(StepCircValid)) begin
               circ_valid_q <= prof_rd_data_i[6:0];
-            end else if (ret_step_q < StepWidth'(StepMaskPer)) begin
-              for (int unsigned entry = 0; entry < 4; entry++) begin
-                ctx_q.scale[{scale_index, 2'(entry)}] <= prof_rd_data_i[8*entry+:ALC_SCALE_W];
-              end
-            end else if (ret_step_q == StepWidth'(StepMaskPer)) begin
-              ctx_q.mask.period <= prof_rd_data_i[ALC_PERIOD_W-1:0];
-            end else if (ret_step_q < StepWidth'(StepCircRow)) begin
-              ctx_q.mask.pattern[pattern_index] <= prof_rd_data_i;
-            end else begin
-              for (int unsigned state = 0; state < ALC_NUM_STATES; state++) begin
-                ctx_q.circ_row[state] <= prof_rd_data_i[3*state+:ALC_STATE_W];
-              end
             end
           end
           if (read_done) begin
-            ctx_q.perm.n_mod_p  <= rem_result[0];
-            ctx_q.perm.p0_mod_p <= rem_result[1];
-            for (int unsigned index = 0; index < 3; index++) begin
-              ctx_q.perm.q_mod_p[index] <= rem_result[2+index];
-            end
-            ctx_q.perm.q_mod_p[3] <= rem_result[5];
-            state_q               <= V_CHECK;
+            state_q <= V_CHECK;
           end
         end
 
@@ -480,6 +417,73 @@ module alc_jobq_valid
           end
         end
       endcase
+    end
+  end
+
+  // The job fields are payload behind state_q and carry no reset.
+  always_ff @(posedge clk_i) begin
+    if (desc_take) begin
+      ctx_q.tag        <= desc_err_i ? '0 : desc_i.tag;
+      ctx_q.ring       <= desc_ring_i;
+      ctx_q.slot       <= desc_slot_i;
+      ctx_q.n_couples  <= desc_i.n_couples;
+      ctx_q.iterations <= desc_i.iterations;
+      ctx_q.es_mode    <= desc_i.es_mode;
+      ctx_q.llr_width  <= desc_i.llr_width;
+      ctx_q.lsb_scale  <= desc_i.lsb_scale;
+      ctx_q.replicas   <= desc_i.replicas;
+      ctx_q.reenc_mode <= desc_i.reenc_mode;
+      for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+        ctx_q.llr_addr[replica] <= desc_i.llr_addr[replica][ALC_ADDR_W-1:0];
+      end
+      ctx_q.dec_addr  <= desc_i.dec_addr[ALC_ADDR_W-1:0];
+      ctx_q.code_addr <= desc_i.code_addr[ALC_ADDR_W-1:0];
+    end
+
+    if (ret_take) begin
+      if (ret_step_q == StepWidth'(StepCode)) begin
+        ctx_q.code <= alc_code_t'({
+          prof_rd_data_i[2:0],
+          prof_rd_data_i[7:4],
+          prof_rd_data_i[11:8],
+          prof_rd_data_i[14:12],
+          prof_rd_data_i[16],
+          prof_rd_data_i[17],
+          prof_rd_data_i[30:24]
+        });
+      end else if (ret_step_q == StepWidth'(StepP0)) begin
+        ctx_q.perm.p0 <= prof_rd_data_i[ALC_INDEX_W-1:0];
+      end else if (ret_step_q < StepWidth'(StepCrcPoly)) begin
+        ctx_q.perm.q[q_index] <= prof_rd_data_i[ALC_INDEX_W-1:0];
+      end else if (ret_step_q == StepWidth'(StepCrcPoly)) begin
+        ctx_q.crc.poly <= prof_rd_data_i;
+      end else if (ret_step_q == StepWidth'(StepCrcInit)) begin
+        ctx_q.crc.init <= prof_rd_data_i;
+      end else if (ret_step_q == StepWidth'(StepCrcLen)) begin
+        ctx_q.crc.len <= prof_rd_data_i[ALC_CRC_LEN_W-1:0];
+      end else if ((ret_step_q >= StepWidth'(StepScale0)) &&
+                   (ret_step_q < StepWidth'(StepMaskPer))) begin
+        for (int unsigned entry = 0; entry < 4; entry++) begin
+          ctx_q.scale[{scale_index, 2'(entry)}] <= prof_rd_data_i[8*entry+:ALC_SCALE_W];
+        end
+      end else if (ret_step_q == StepWidth'(StepMaskPer)) begin
+        ctx_q.mask.period <= prof_rd_data_i[ALC_PERIOD_W-1:0];
+      end else if (ret_step_q < StepWidth'(StepCircRow)) begin
+        ctx_q.mask.pattern[pattern_index] <= prof_rd_data_i;
+      end else begin
+        for (int unsigned state = 0; state < ALC_NUM_STATES; state++) begin
+          ctx_q.circ_row[state] <= prof_rd_data_i[3*state+:ALC_STATE_W];
+        end
+      end
+    end
+
+    if (read_done) begin
+      ctx_q.perm.n_mod_p  <= rem_result[0];
+      ctx_q.perm.p0_mod_p <= rem_result[1];
+      for (int unsigned index = 0; index < 3; index++) begin
+        ctx_q.perm.q_mod_p[index] <= rem_result[2+index];
+      end
+      ctx_q.perm.q_mod_p[3] <= rem_result[5];
     end
   end
 

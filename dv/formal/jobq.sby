@@ -25,10 +25,10 @@ bound: abc pdr
 bound_cover: smtbmc bitwuzla
 
 [script]
-once: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
-cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
-bound: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
-bound_cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+once: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+bound: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+bound_cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 prep -top alc_fv_jobq
 
 # The job bound runs with the fetch and validation stages cut loose, so a
@@ -46,6 +46,7 @@ build/formal/src/alc_assert.svh
 build/formal/src/alc_pkg.sv
 build/formal/src/alc_fifo.sv
 build/formal/src/alc_rr_arb.sv
+build/formal/src/alc_ram_1r1w.sv
 build/formal/src/alc_rem.sv
 build/formal/src/alc_gcd.sv
 build/formal/src/alc_jobq_fetch.sv
