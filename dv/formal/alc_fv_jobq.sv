@@ -12,6 +12,7 @@ module alc_fv_jobq
   parameter  int unsigned NUM_RINGS  = 2,
   parameter  int unsigned DELAY      = 0,
   parameter  int unsigned BOUND      = 0,
+  parameter  int unsigned CRING_LOG2 = 2,
   localparam int unsigned SlotBits   = 2,
   localparam int unsigned NumSlots   = 1 << SlotBits,
   localparam int unsigned CountWidth = 3,
@@ -63,7 +64,7 @@ module alc_fv_jobq
 
   localparam int unsigned CoreDepth = 2;
   localparam int unsigned RecordWidth = $clog2(3);
-  localparam logic [ALC_LOG2SIZE_W-1:0] CringLog2Size = ALC_LOG2SIZE_W'(2);
+  localparam logic [ALC_LOG2SIZE_W-1:0] CringLog2Size = ALC_LOG2SIZE_W'(CRING_LOG2);
 
   // ==========================================================================
   // Design under proof

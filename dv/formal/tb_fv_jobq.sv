@@ -28,7 +28,7 @@ module tb_fv_jobq;
   logic        [NumRings-1:0][ALC_SLOT_W-1:0] ring_prod;
   logic                                     dispatch_hold;
   logic                                     cring_enable;
-  logic        [ALC_SLOT_W-1:0]             cring_cons;
+  logic        [2:0][ALC_SLOT_W-1:0]        cring_cons;
   logic                                     cring_clear;
   logic                                     cwerr_clear;
   logic                                     rd_req_ready;
@@ -47,9 +47,9 @@ module tb_fv_jobq;
   logic        [NumCores-1:0]               core_done;
   alc_status_e                              core_status;
   logic                                     watch;
-  logic        [1:0][31:0]                  passed;
-  logic        [1:0][31:0]                  written;
-  logic        [1:0]                        watch_done;
+  logic        [2:0][31:0]                  passed;
+  logic        [2:0][31:0]                  written;
+  logic        [2:0]                        watch_done;
   alc_desc_t                                desc;
   logic                                     draining = 1'b0;
   int unsigned                              bound_watches = 0;
@@ -61,14 +61,16 @@ module tb_fv_jobq;
   // Harnesses
   // ==========================================================================
 
-  // The same stimulus drives a free environment and one with bounded
-  // answers, where the job bound is checked.
-  for (genvar mode = 0; mode < 2; mode++) begin : g_harness
+  // The same stimulus drives a free environment, one with bounded answers,
+  // where the job bound is checked, and a free one with a two-entry
+  // completion ring.
+  for (genvar mode = 0; mode < 3; mode++) begin : g_harness
     alc_fv_jobq #(
-      .NUM_CORES(NumCores),
-      .NUM_RINGS(NumRings),
-      .DELAY    (mode ? Delay : 0),
-      .BOUND    (mode ? Bound : 0)
+      .NUM_CORES (NumCores),
+      .NUM_RINGS (NumRings),
+      .DELAY     ((mode == 1) ? Delay : 0),
+      .BOUND     ((mode == 1) ? Bound : 0),
+      .CRING_LOG2((mode == 2) ? 1 : 2)
     ) u_harness (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -79,7 +81,7 @@ module tb_fv_jobq;
       .ring_prod_i    (ring_prod),
       .dispatch_hold_i(dispatch_hold),
       .cring_enable_i (cring_enable),
-      .cring_cons_i   (cring_cons),
+      .cring_cons_i   (cring_cons[mode]),
       .cring_clear_i  (cring_clear),
       .cwerr_clear_i  (cwerr_clear),
       .rd_req_ready_i (rd_req_ready),
@@ -145,7 +147,9 @@ module tb_fv_jobq;
     dispatch_hold = !draining && chance(8);
     cring_enable  = draining || !chance(20);
     if (draining || chance(4)) begin
-      cring_cons = g_harness[0].u_harness.cring_prod;
+      cring_cons[0] = g_harness[0].u_harness.cring_prod;
+      cring_cons[1] = g_harness[1].u_harness.cring_prod;
+      cring_cons[2] = g_harness[2].u_harness.cring_prod;
     end
     cring_clear   = !draining && chance(2000);
     cwerr_clear   = draining || chance(30);
@@ -204,20 +208,22 @@ module tb_fv_jobq;
       @(negedge clk_i);
       drive();
     end
-    for (int unsigned mode = 0; mode < 2; mode++) begin
+    for (int unsigned mode = 0; mode < 3; mode++) begin
       if (passed[mode] != written[mode]) begin
         $display("FAIL tb_fv_jobq: harness %0d passed %0d descriptors, wrote %0d records", mode,
                  passed[mode], written[mode]);
         $fatal(1);
       end
     end
-    if (written[0] < Cycles / 200 || written[1] < Cycles / 200 || bound_watches < 20) begin
-      $display("FAIL tb_fv_jobq: too little traffic (%0d and %0d records)", written[0],
-               written[1]);
+    if (written[0] < Cycles / 200 || written[1] < Cycles / 200 || written[2] < Cycles / 200 ||
+        bound_watches < 20) begin
+      $display("FAIL tb_fv_jobq: too little traffic (%0d, %0d and %0d records)", written[0],
+               written[1], written[2]);
       $fatal(1);
     end
-    $display("PASS tb_fv_jobq: %0d and %0d records, %0d watched jobs within %0d of %0d cycles",
-             written[0], written[1], bound_watches, longest + 1, Bound);
+    $display(
+        "PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d cycles",
+        written[0], written[1], written[2], bound_watches, longest + 1, Bound);
     $finish;
   end
 
