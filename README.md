@@ -122,6 +122,6 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
 | WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
-| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records and the completion ring never fills. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond 17 takes about a minute even with one core and one ring. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay of `make formal`. The job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle, and the two-core bound was undecided. |
+| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond 17 takes about a minute even with one core and one ring. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay of `make formal`. The job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle, and the two-core bound was undecided. |
 | mutant row 17 waived without a proof | it is equivalent by reasoning (alc_derm rewrites the quotient before reading it), but eqy or mcy has not proved it |
 | CI time | the full test command takes about 45 minutes on 8 cores, over the half-hour aim, mostly in `make mutants` |
