@@ -93,7 +93,8 @@ make target that measured it.
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding | 1.0 beat per clock | 1.0 | `make test-dma` |
-| standard cells, two-core 512-couple layout build | 303,471 | about 60,000 | `make pnr-synth` |
+| standard cells, two-core 512-couple layout build | 284,967 | about 60,000 | `make pnr-synth` |
+| standard cells of the shared units at two cores: alc_jobq, alc_csr, alc_dma and the alc_top glue | 33,447 (18,713, 6,337, 8,370 and 27) | at most 25,000 | `make pnr-synth` |
 | line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits | bounded, depths 12 to 14 | | `make formal` |
@@ -110,7 +111,8 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 
 | item | reason |
 | --- | --- |
-| layout build over its cell budget | 303,471 cells against about 60,000, mostly the SISO (55,524 per slice), the core control with its CRC pass and the descriptor buffers of the job queue; `make pnr` has not been run |
+| layout build over its cell budget | 284,967 cells against about 60,000, mostly the SISO (55,524 per slice) and the core control with its CRC pass; `make pnr` has not been run |
+| shared units over their cell budget | 33,447 cells against 25,000. The job queue keeps two whole job contexts of 839 bits in flops (the job in validation and the one waiting for a core, which a lower ring can overtake), and alc_dma alone has 8,370 cells |
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
 | DMA proofs bounded only | the alc_dma read and write proofs of `make formal` are bounded at depths 12 to 14, too shallow to reach the 16-read and 8-write limits |
