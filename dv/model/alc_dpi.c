@@ -5,6 +5,7 @@
 #include "alc_model.h"
 
 #include <stdio.h>
+#include <string.h>
 
 #ifdef __cplusplus
 extern "C" {
@@ -46,6 +47,29 @@ void alc_dpi_chan_set(void *handle, int k, int stream, int value) {
   ctx->chan[k][stream] = (int8_t)(value > ALC_CHAN_MAX ? ALC_CHAN_MAX
                                                        : (value < -ALC_CHAN_MAX ? -ALC_CHAN_MAX
                                                                                 : value));
+}
+
+/* ==========================================================================
+ * Circulation table of a tap set
+ * ========================================================================== */
+
+int alc_dpi_fb_period(int fb_taps) { return alc_fb_period((uint32_t)fb_taps); }
+
+/* Entry s of the row in bits 3s+2:3s, or -1 when the row is not valid. */
+int alc_dpi_circ_row(int fb_taps, int period, int row) {
+  alc_profile_t prof;
+  int           packed = 0;
+  int           state;
+  memset(&prof, 0, sizeof(prof));
+  prof.fb_taps = (uint32_t)fb_taps & 0x7u;
+  prof.period  = (uint32_t)period;
+  if (row < 0 || row >= ALC_MAX_PERIOD || ((alc_circ_table(&prof) >> row) & 1u) == 0) {
+    return -1;
+  }
+  for (state = 0; state < ALC_NUM_STATES; state++) {
+    packed |= (int)(prof.circ[row][state] << (3 * state));
+  }
+  return packed;
 }
 
 /* ==========================================================================

@@ -34,6 +34,17 @@ package alc_dpi_pkg;
   );
 
   // ==========================================================================
+  // Circulation table of a tap set
+  // ==========================================================================
+
+  import "DPI-C" function int alc_dpi_fb_period(input int fb_taps);
+  import "DPI-C" function int alc_dpi_circ_row(
+    input int fb_taps,
+    input int period,
+    input int row
+  );
+
+  // ==========================================================================
   // Decoding and results
   // ==========================================================================
 

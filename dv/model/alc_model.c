@@ -344,6 +344,66 @@ uint32_t alc_crc_bits(const alc_profile_t *prof, const uint8_t *z, int n) {
 }
 
 /* ==========================================================================
+ * Circulation table
+ * ========================================================================== */
+
+static int zero_steps(const alc_profile_t *prof, int state, int steps) {
+  int i;
+  for (i = 0; i < steps; i++) {
+    state = alc_next_state(prof, state, 0);
+  }
+  return state;
+}
+
+int alc_fb_period(uint32_t fb_taps) {
+  alc_profile_t prof;
+  int           period;
+  int           state;
+
+  memset(&prof, 0, sizeof(prof));
+  prof.fb_taps = fb_taps & 0x7u;
+  for (period = 1; period <= ALC_MAX_PERIOD; period++) {
+    for (state = 0; state < ALC_NUM_STATES; state++) {
+      if (zero_steps(&prof, state, period) != state) {
+        break;
+      }
+    }
+    if (state == ALC_NUM_STATES) {
+      return period;
+    }
+  }
+  return 0;
+}
+
+/* Row r is valid when S -> S ^ G^r S is a bijection, that is when I + G^r
+ * is invertible, and it then holds the inverse image of every S0_N. */
+uint32_t alc_circ_table(alc_profile_t *prof) {
+  int row;
+  int state;
+
+  memset(prof->circ, 0, sizeof(prof->circ));
+  prof->circ_valid = 0;
+  for (row = 0; row < (int)prof->period && row < ALC_MAX_PERIOD; row++) {
+    int hits[ALC_NUM_STATES] = {0};
+    int bijective            = 1;
+    for (state = 0; state < ALC_NUM_STATES; state++) {
+      int image = state ^ zero_steps(prof, state, row);
+      hits[image]++;
+      prof->circ[row][image] = (uint32_t)state;
+    }
+    for (state = 0; state < ALC_NUM_STATES; state++) {
+      bijective &= (hits[state] == 1);
+    }
+    if (bijective) {
+      prof->circ_valid |= 1u << row;
+    } else {
+      memset(prof->circ[row], 0, sizeof(prof->circ[row]));
+    }
+  }
+  return prof->circ_valid;
+}
+
+/* ==========================================================================
  * Validation
  * ========================================================================== */
 

@@ -209,6 +209,11 @@ int      alc_circ_state(const alc_ctx_t *ctx, int s0n);
 int      alc_circ_row_valid(const alc_ctx_t *ctx);
 int      alc_s0n_linear(const alc_ctx_t *ctx, const uint8_t *couples);
 
+/* Smallest period p with G^p = I (0 when G has none), and the circulation
+ * table of the profile's taps and period, returning the row valid bits. */
+int      alc_fb_period(uint32_t fb_taps);
+uint32_t alc_circ_table(alc_profile_t *prof);
+
 /* ==========================================================================
  * Job steps
  * ========================================================================== */

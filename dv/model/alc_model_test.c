@@ -145,6 +145,42 @@ static void test_trellis(void) {
   alc_free(ctx);
 }
 
+/* Only the two primitive feedback polynomials have circulation rows. A
+ * factor 1 + D leaves I + G^N singular at every N, and without s3 in the
+ * feedback G has no period. */
+static void test_circ_table(void) {
+  static const int periods[8] = {0, 0, 0, 0, 3, 7, 7, 4};
+  alc_ctx_t       *ctx        = alc_new();
+  alc_profile_t    prof;
+  uint32_t         valid;
+  int              taps;
+  int              row;
+  int              s0n;
+
+  alc_prof_dvbrcs(ctx, 48, 11, 24, 0, 24);
+  prof = ctx->prof;
+  valid = alc_circ_table(&prof);
+  CHECK(valid == 0x7Eu, "DVB-RCS row valid bits %02x", valid);
+  for (row = 0; row < 7; row++) {
+    for (s0n = 0; s0n < ALC_NUM_STATES; s0n++) {
+      CHECK(prof.circ[row][s0n] == ctx->prof.circ[row][s0n], "DVB-RCS row %d entry %d", row,
+            s0n);
+    }
+  }
+
+  for (taps = 0; taps < 8; taps++) {
+    CHECK(alc_fb_period((uint32_t)taps) == periods[taps], "taps %d period %d", taps,
+          alc_fb_period((uint32_t)taps));
+    memset(&prof, 0, sizeof(prof));
+    prof.fb_taps = (uint32_t)taps;
+    prof.period  = (uint32_t)periods[taps];
+    valid        = alc_circ_table(&prof);
+    CHECK(valid == ((taps == 5 || taps == 6) ? 0x7Eu : 0u), "taps %d row valid bits %02x", taps,
+          valid);
+  }
+  alc_free(ctx);
+}
+
 static void test_crc(void) {
   alc_ctx_t *ctx = alc_new();
   uint8_t    z[64];
@@ -639,6 +675,7 @@ static void test_noisy(void) {
 
 int main(void) {
   test_trellis();
+  test_circ_table();
   test_crc();
   test_derm();
   test_single_value();
