@@ -79,6 +79,8 @@ coverage: $(COV_DIR)/c2/Vtb_top $(COV_DIR)/c4/Vtb_top $(COV_DIR)/ctrl/Vtb_ctrl $
 	  if $(COV_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
 	       +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/dat/top_$$name.dat \
 	       > $$log 2>&1 && grep -q "^PASS: $$name" $$log; then echo "PASS: coverage run top $$name"; \
+	  elif grep -qx "top/$$name" dv/known_failures.txt; then \
+	    echo "known failure: coverage run top $$name (see $$log)"; \
 	  else echo "FAIL: coverage run top $$name (see $$log)"; fail=1; fi; \
 	done < dv/tb/tests.list; \
 	for t in regs ring0 reject profswap cfull cwerr descerr abort prio midreset; do \

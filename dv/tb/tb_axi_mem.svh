@@ -76,6 +76,8 @@ class tb_axi_mem;
   int              lat_min      = 4;
   int              lat_max      = 120;
   int              fixed_lat    = 0;
+  int              b_lat_min    = 0;
+  int              b_lat_max    = 0;
   int              aw_ready_pct = 70;
   int              w_ready_pct  = 70;
   int              ar_ready_pct = 70;
@@ -193,6 +195,12 @@ class tb_axi_mem;
   function longint latency();
     if (fixed_lat != 0) return fixed_lat;
     return $urandom_range(lat_max, lat_min);
+  endfunction
+
+  // last beat to write response, slowed apart from reads when b_lat_max is set
+  function longint write_latency();
+    if (b_lat_max == 0) return latency();
+    return $urandom_range(b_lat_max, b_lat_min);
   endfunction
 
   // ==========================================================================
@@ -433,7 +441,7 @@ class tb_axi_mem;
         if (w_beat == burst.beats) begin
           void'(aw_q.pop_front());
           w_beat    = 0;
-          burst.due = cif.cycle + latency();
+          burst.due = cif.cycle + write_latency();
           b_q[burst.id].push_back(burst);
         end
       end

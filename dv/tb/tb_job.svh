@@ -51,6 +51,7 @@ class tb_job;
   tb_region        llr_region[ALC_MAX_REPLICAS];
   tb_region        dec_region;
   tb_region        code_region;
+  tb_region        err_region;
   int              core;
   longint          submit_cycle;
   longint          done_cycle;

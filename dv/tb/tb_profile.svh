@@ -42,27 +42,90 @@ class tb_profile;
     return state;
   endfunction
 
-  // Rows of (I + G^r)^-1 by search over the eight states
+  // Rows of (I + G^r)^-1 from the model, each checked against a search over
+  // the eight states
   function void compute_circ();
-    int hits;
     circ_valid = 0;
     foreach (circ[r, s]) circ[r][s] = 0;
-    for (int r = 0; r < period; r++) begin
+    for (int r = 0; r < period && r < ALC_MAX_PERIOD; r++) begin
+      int packed_row;
+      packed_row = alc_dpi_circ_row(fb_taps, period, r);
+      if (packed_row < 0) continue;
+      circ_valid |= 1 << r;
+      for (int s = 0; s < ALC_NUM_STATES; s++) circ[r][s] = (packed_row >> (3 * s)) & 7;
+    end
+    check_circ();
+  endfunction
+
+  function void check_circ();
+    for (int r = 0; r < period && r < ALC_MAX_PERIOD; r++) begin
+      int hits[ALC_NUM_STATES];
+      int solution[ALC_NUM_STATES];
       bit bijective;
+      foreach (hits[s]) hits[s] = 0;
+      for (int sc = 0; sc < ALC_NUM_STATES; sc++) begin
+        int image;
+        image           = sc ^ zero_step(sc, r);
+        solution[image] = sc;
+        hits[image]++;
+      end
       bijective = 1'b1;
-      for (int s0 = 0; s0 < ALC_NUM_STATES; s0++) begin
-        hits = 0;
-        for (int sc = 0; sc < ALC_NUM_STATES; sc++) begin
-          if ((sc ^ zero_step(sc, r)) == s0) begin
-            circ[r][s0] = sc;
-            hits++;
+      foreach (hits[s]) if (hits[s] != 1) bijective = 1'b0;
+      if (bijective != circ_valid[r]) begin
+        tb_error($sformatf("taps %03b period %0d row %0d: model validity %0d, search %0d", fb_taps,
+                           period, r, circ_valid[r], bijective));
+      end else if (bijective) begin
+        foreach (solution[s]) begin
+          if (circ[r][s] != solution[s]) begin
+            tb_error($sformatf("taps %03b row %0d entry %0d: model %0d, search %0d", fb_taps, r,
+                               s, circ[r][s], solution[s]));
           end
         end
-        if (hits != 1) bijective = 1'b0;
       end
-      if (bijective) circ_valid |= 1 << r;
-      else for (int s0 = 0; s0 < ALC_NUM_STATES; s0++) circ[r][s0] = 0;
     end
+  endfunction
+
+  // ==========================================================================
+  // Feedback tap sets
+  // ==========================================================================
+
+  // Every recursive eight-state tap set (s3 in the feedback, so G has a
+  // period), with the drawn count of each
+  static int tap_sets[$];
+  static int tap_period[int];
+  static int tap_rows[int];
+  static int tap_drawn[int];
+
+  static function void find_tap_sets();
+    if (tap_sets.size() != 0) return;
+    for (int taps = 1; taps < 8; taps++) begin
+      int p;
+      int rows;
+      p = alc_dpi_fb_period(taps);
+      if (p == 0) continue;
+      rows = 0;
+      for (int r = 0; r < p; r++) if (alc_dpi_circ_row(taps, p, r) >= 0) rows |= 1 << r;
+      tap_sets.push_back(taps);
+      tap_period[taps] = p;
+      tap_rows[taps]   = rows;
+      tap_drawn[taps]  = 0;
+    end
+  endfunction
+
+  // A tap set not drawn yet comes first. After that only tap sets with a
+  // circulation row are drawn, because a job of any other is rejected.
+  static function int draw_taps(bit any_rows);
+    int pool[$];
+    find_tap_sets();
+    foreach (tap_sets[i]) begin
+      if (tap_drawn[tap_sets[i]] == 0 && (any_rows || tap_rows[tap_sets[i]] != 0)) begin
+        pool.push_back(tap_sets[i]);
+      end
+    end
+    if (pool.size() == 0) begin
+      foreach (tap_sets[i]) if (tap_rows[tap_sets[i]] != 0) pool.push_back(tap_sets[i]);
+    end
+    return pool[$urandom_range(pool.size() - 1, 0)];
   endfunction
 
   // ==========================================================================
@@ -170,12 +233,13 @@ class tb_profile;
     end
   endfunction
 
-  // Only the two primitive feedback polynomials leave I + G^r invertible,
-  // so every other choice would have no circulation row at all.
-  function void set_random(int n, int max_n);
+  // With any_rows set, tap sets without a circulation row are drawn too, and
+  // every job of such a profile is rejected with BAD_CIRCULATION.
+  function void set_random(int n, int max_n, bit any_rows = 1'b0);
     set_common();
-    fb_taps  = ($urandom_range(1, 0) == 1) ? 'b110 : 'b101;
-    period   = 7;
+    fb_taps = draw_taps(any_rows);
+    period  = tap_period[fb_taps];
+    tap_drawn[fb_taps]++;
     compute_circ();
 
     // move N to a loaded circulation row, staying inside the build

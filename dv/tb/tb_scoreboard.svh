@@ -203,15 +203,12 @@ class tb_scoreboard;
     end
 
     // An injected bus error replaces the status. A read error leaves words 2
-    // and 3 zero, and they are not defined after a write error.
+    // and 3 zero, and a write error leaves them as the decode set them.
     if (job.inject != ALC_ST_OK) begin
       job.exp_rec[1][7:0] = 8'(job.inject);
       if (job.inject != ALC_ST_WRITE_ERR) begin
         job.exp_rec[2] = '0;
         job.exp_rec[3] = '0;
-      end else begin
-        job.exp_rec[2] = words[2];
-        job.exp_rec[3] = words[3];
       end
     end
 
@@ -297,10 +294,10 @@ class tb_scoreboard;
         end
       end
     end
-    if (job.inject == ALC_ST_OK) begin
+    if (job.inject == ALC_ST_OK || job.err_region != job.dec_region) begin
       check_output(job, job.dec_region, 0, job.dec_addr, job.dec_bytes, "decisions");
     end
-    if (job.reenc_mode != ALC_REENC_OFF) begin
+    if (job.reenc_mode != ALC_REENC_OFF && job.err_region != job.code_region) begin
       check_output(job, job.code_region, 1, job.code_addr, job.code_bytes, "re-encoded output");
     end
     done.push_back(job);

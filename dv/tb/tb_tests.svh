@@ -16,10 +16,10 @@ class tb_tests;
   // Common steps
   // ==========================================================================
 
-  task start();
+  task start(int cring_log2 = 6);
     env.reset();
     env.check_identity();
-    env.setup_rings();
+    env.setup_rings(4, cring_log2);
     fork
       env.consumer();
     join_none
@@ -41,7 +41,8 @@ class tb_tests;
   endfunction
 
   // DVB-RCS at N = 48 in profile 0, random legal codes elsewhere
-  task load_random_profiles(ref int profile_n[ALC_NUM_PROFILES], input int count);
+  task load_random_profiles(ref int profile_n[ALC_NUM_PROFILES], input int count,
+                            input bit any_rows = 1'b0);
     for (int p = 0; p < count; p++) begin
       tb_profile prof;
       prof = new();
@@ -49,7 +50,7 @@ class tb_tests;
         prof.set_dvb_rcs(48);
         profile_n[p] = 48;
       end else begin
-        prof.set_random(random_n(), env.max_couples);
+        prof.set_random(random_n(), env.max_couples, any_rows);
         profile_n[p] = prof.n_couples;
       end
       env.program_profile(p, prof);
@@ -66,16 +67,45 @@ class tb_tests;
     end
   endfunction
 
-  task random_batches(int batches, int jobs_per_batch, int profile_count);
+  // Every drawn tap set must reach validation, and decode where it has a
+  // circulation row.
+  function void check_taps_drawn(int first_job);
+    int decoded[int];
+    int rejected[int];
+    for (int i = first_job; i < env.sb.done.size(); i++) begin
+      tb_job job;
+      job = env.sb.done[i];
+      if (job.accepted()) decoded[job.prof.fb_taps] = 1;
+      else if (job.exp_status == ALC_ST_BAD_CIRCULATION) rejected[job.prof.fb_taps] = 1;
+    end
+    foreach (tb_profile::tap_sets[i]) begin
+      int taps;
+      taps = tb_profile::tap_sets[i];
+      if (tb_profile::tap_drawn[taps] == 0) begin
+        tb_error($sformatf("feedback taps %03b never drawn", taps));
+      end else if (tb_profile::tap_rows[taps] != 0 && !decoded.exists(taps)) begin
+        tb_error($sformatf("feedback taps %03b decoded no job", taps));
+      end else if (tb_profile::tap_rows[taps] == 0 && !rejected.exists(taps)) begin
+        tb_error($sformatf("feedback taps %03b, without a circulation row, reached no validation",
+                           taps));
+      end else begin
+        tb_info($sformatf("feedback taps %03b, period %0d, rows %02h: drawn %0d times", taps,
+                          tb_profile::tap_period[taps], tb_profile::tap_rows[taps],
+                          tb_profile::tap_drawn[taps]));
+      end
+    end
+  endfunction
+
+  task random_batches(int batches, int jobs_per_batch, int profile_count, bit any_rows = 1'b0);
     int profile_n[ALC_NUM_PROFILES];
     int first_job;
     first_job = env.sb.done.size();
     for (int b = 0; b < batches; b++) begin
-      load_random_profiles(profile_n, profile_count);
+      load_random_profiles(profile_n, profile_count, any_rows);
       for (int j = 0; j < jobs_per_batch; j++) begin
         tb_job job;
         int    p;
-        p   = $urandom_range(profile_count - 1, 0);
+        p   = (j < profile_count) ? j : $urandom_range(profile_count - 1, 0);
         job = env.new_job(p, profile_n[p]);
         env.randomize_job(job);
         env.prepare(job);
@@ -111,7 +141,10 @@ class tb_tests;
   endtask
 
   task test_random();
-    random_batches(3, 4 * env.num_cores, ALC_NUM_PROFILES);
+    int first_job;
+    first_job = env.sb.done.size();
+    random_batches(3, 4 * env.num_cores, ALC_NUM_PROFILES, 1'b1);
+    check_taps_drawn(first_job);
   endtask
 
   task test_noiseless();
@@ -273,10 +306,36 @@ class tb_tests;
                         32'h0000_FF03);
   endtask
 
+  // Registers that section 5 gives a reset value, and the enables that a
+  // reset clears
+  task check_reset_values();
+    logic [15:0] zero_regs[$];
+    zero_regs = '{ALC_REG_CTRL, ALC_REG_STATUS, ALC_REG_IRQ_ENABLE, ALC_REG_IRQ_STATUS,
+                  ALC_REG_ERR_STATUS, ALC_REG_ERR_INFO, ALC_REG_ERR_TAG, ALC_REG_CWERR_SLOT,
+                  ALC_REG_CWERR_TAG, ALC_REG_CORE_BUSY};
+    env.check_identity();
+    foreach (zero_regs[i]) env.axil.read_check(zero_regs[i], 32'd0);
+    for (int r = 0; r < ALC_NUM_RINGS; r++) begin
+      logic [15:0] block;
+      block = ALC_REG_RING_BASE + 16'(r) * ALC_REG_RING_STRIDE;
+      env.axil.read_check(block + ALC_RING_CONS, 32'd0);
+      env.axil.read_check(block + ALC_RING_CTRL, 32'd0);
+      env.axil.read_check(block + ALC_RING_STATUS, 32'd0);
+    end
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'd0);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'd0);
+    for (int p = 0; p < ALC_NUM_PROFILES; p++) begin
+      env.axil.read_check(ALC_REG_PROFILE_BASE + 16'(p) * ALC_REG_PROFILE_STRIDE +
+                          ALC_PROF_STATUS, 32'd0);
+    end
+  endtask
+
   task test_reset();
     int          profile_n[ALC_NUM_PROFILES];
     logic [31:0] data;
     int          resp;
+    int          waited;
+    longint      requests;
     load_random_profiles(profile_n, 4);
     for (int j = 0; j < 3 * env.num_cores; j++) begin
       tb_job job;
@@ -288,8 +347,21 @@ class tb_tests;
       env.submit(job, j % ALC_NUM_RINGS);
     end
     env.wait_cycles(2500);
+    waited = 0;
+    while (env.mem.rd_outstanding + env.mem.wr_outstanding == 0 && waited < 5000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    tb_info($sformatf("%0d read and %0d write bursts outstanding at reset",
+                      env.mem.rd_outstanding, env.mem.wr_outstanding));
+    if (env.mem.rd_outstanding + env.mem.wr_outstanding == 0) begin
+      tb_error("no memory burst outstanding when reset is asserted");
+    end
 
-    // reset with a register read in flight
+    // reset with a register read in flight and the memory ready at once
+    env.mem.aw_ready_pct = 100;
+    env.mem.w_ready_pct  = 100;
+    env.mem.ar_ready_pct = 100;
     env.consumer_run = 1'b0;
     env.drain_lock.get();
     reset_expected   = 1'b1;
@@ -304,6 +376,7 @@ class tb_tests;
 
     // access presented in the first cycle after reset
     env.axil.delay_pct = 0;
+    requests           = env.mem.order_count;
     cif.rst_n <= 1'b1;
     fork
       env.axil.read(ALC_REG_ID, data);
@@ -315,13 +388,18 @@ class tb_tests;
     env.drain_lock.put();
     env.axil.read_check(ALC_REG_WDOG_LIMIT, 32'h0001_2345);
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'd0);
-    env.axil.read_check(ALC_REG_STATUS, 32'd0);
-    env.axil.read_check(ALC_REG_CORE_BUSY, 32'd0);
-    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'd0);
-    env.axil.read_check(ALC_REG_RING_BASE + ALC_RING_CONS, 32'd0);
-    env.axil.read_check(ALC_REG_RING_BASE + ALC_RING_CTRL, 32'd0);
-    env.axil.read_check(ALC_REG_PROFILE_BASE + ALC_PROF_STATUS, 32'd0);
-    env.wait_cycles(50);
+    check_reset_values();
+    env.mem.aw_ready_pct = 70;
+    env.mem.w_ready_pct  = 70;
+    env.mem.ar_ready_pct = 70;
+
+    // the abandoned jobs issue nothing more
+    env.wait_cycles(300);
+    if (env.mem.order_count != requests) begin
+      tb_error($sformatf("%0d memory requests after reset with every ring disabled",
+                         env.mem.order_count - requests));
+    end
+    if (cif.irq) tb_error("interrupt high after reset");
 
     // traffic after reset must run as from power-up
     env.setup_rings();
@@ -382,26 +460,40 @@ class tb_tests;
     random_batches(2, 3 * env.num_cores, 6);
   endtask
 
-  // SLVERR on one replica stream and on one decision buffer
+  // SLVERR on one replica stream, one decision buffer and one re-encoded
+  // buffer. Profile 1 carries a CRC, so a write error record has CRC fields
+  // to check.
   task test_errors();
     tb_profile prof;
     prof = new();
     prof.set_dvb_rcs(48);
     env.program_profile(0, prof);
-    for (int j = 0; j < 6; j++) begin
+    prof = new();
+    do prof.set_random(random_n(), env.max_couples); while (prof.crc_len == 0);
+    env.program_profile(1, prof);
+    for (int j = 0; j < 8; j++) begin
       tb_job job;
-      job = env.new_job(0, 48);
+      int    p;
+      p   = j / 4;
+      job = env.new_job(p, env.profiles[p].n_couples);
       env.randomize_job(job);
-      job.es_mode = ALC_ES_OFF;
+      if (p == 0) job.es_mode = ALC_ES_OFF;
+      if (j % 4 == 3 && job.reenc_mode == ALC_REENC_OFF) job.reenc_mode = ALC_REENC_MOTHER;
       env.prepare(job);
-      case (j % 3)
+      case (j % 4)
         1: begin
           job.inject = ALC_ST_LLR_READ_ERR;
           env.mem.err_read.push_back(job.llr_region[job.replicas-1]);
         end
         2: begin
-          job.inject = ALC_ST_WRITE_ERR;
+          job.inject     = ALC_ST_WRITE_ERR;
+          job.err_region = job.dec_region;
           env.mem.err_write.push_back(job.dec_region);
+        end
+        3: begin
+          job.inject     = ALC_ST_WRITE_ERR;
+          job.err_region = job.code_region;
+          env.mem.err_write.push_back(job.code_region);
         end
         default: ;
       endcase
@@ -612,6 +704,230 @@ class tb_tests;
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'd0);
   endtask
 
+  // Software that sees ABORT_DONE reads the completion ring up to PROD, so
+  // every record of the aborted ring must be below PROD by then. Write
+  // responses are slowed so that a record still in flight would show.
+  task test_abort_done();
+    tb_profile   prof;
+    logic [31:0] data;
+    int          large_n;
+    env.mem.set_random(70, 20, 120);
+    env.mem.b_lat_min = 150;
+    env.mem.b_lat_max = 900;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    prof = new();
+    prof.set_random(env.max_couples / 2, env.max_couples);
+    env.program_profile(1, prof);
+    large_n = prof.n_couples;
+
+    for (int round = 0; round < 4; round++) begin
+      tb_job       ring_jobs[$];
+      logic [15:0] block;
+      int          r;
+      int          first_slot;
+      int          passed;
+      int          prod;
+      int          cons;
+      int          found[int unsigned];
+      longint      seen_cycle;
+      r     = 1 + round % 3;
+      block = ALC_REG_RING_BASE + 16'(r) * ALC_REG_RING_STRIDE;
+      first_slot = env.ring_prod[r];
+      for (int j = 0; j < 2 * env.num_cores + 2; j++) begin
+        tb_job job;
+        job            = (j % 3 == 2) ? env.new_job(0, 48) : env.new_job(1, large_n);
+        env.randomize_job(job);
+        job.iterations = $urandom_range(4, 1);
+        job.may_abort  = 1'b1;
+        env.prepare(job);
+        ring_jobs.push_back(job);
+        env.submit(job, r);
+      end
+      for (int j = 0; j < 2; j++) begin
+        tb_job job;
+        job = env.new_job(0, 48);
+        env.randomize_job(job);
+        env.prepare(job);
+        env.submit(job, 0);
+      end
+      env.wait_cycles($urandom_range(6000, 1500));
+
+      // only this ring's ABORT_DONE drives the interrupt
+      stop_consumer();
+      env.drain_lock.get();
+      env.axil.delay_pct = 0;
+      env.axil.write(ALC_REG_IRQ_ENABLE, 32'h1 << (4 + r));
+      env.axil.read(ALC_REG_IRQ_STATUS, data);
+      env.axil.write(ALC_REG_IRQ_STATUS, data);
+      env.axil.write(block + ALC_RING_CTRL, 32'h3);
+      seen_cycle = cif.cycle;
+      while (!cif.irq && cif.cycle - seen_cycle < 20000) @(posedge cif.clk_i);
+      if (!cif.irq) tb_error($sformatf("ring %0d: no ABORT_DONE interrupt", r));
+      seen_cycle = cif.cycle;
+
+      env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, data);
+      prod = int'(data[15:0]);
+      for (int i = 0; i < ((prod - env.cring_cons) & ((1 << env.cring_log2) - 1)); i++) begin
+        int slot;
+        slot        = (env.cring_cons + i) & ((1 << env.cring_log2) - 1);
+        found[env.mem.peek32(env.cring_base + 16 * slot)] = 1;
+      end
+      env.axil.read_check(block + ALC_RING_CTRL, 32'h0, 32'h3);
+      env.axil.read(block + ALC_RING_CONS, data);
+      cons   = int'(data[15:0]);
+      passed = (cons - first_slot) & ((1 << env.ring_log2[r]) - 1);
+      tb_info($sformatf("ring %0d aborted after %0d of %0d descriptors, PROD %0d at ABORT_DONE", r,
+                        passed, ring_jobs.size(), prod));
+
+      foreach (ring_jobs[j]) begin
+        tb_job job;
+        job = ring_jobs[j];
+        if (j >= passed) env.sb.forget(job);
+        else if (env.sb.jobs.exists(job.tag) && !found.exists(job.tag)) begin
+          tb_error($sformatf({"ring %0d slot %0d (tag %0h): no record below completion PROD %0d",
+                              " when ABORT_DONE was seen at cycle %0d"}, r, job.slot, job.tag,
+                             prod, seen_cycle));
+        end
+      end
+
+      // back to normal service, with PROD wound back to CONS
+      env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+      env.axil.delay_pct = 30;
+      env.drain_lock.put();
+      fork
+        env.consumer();
+      join_none
+      env.wait_idle();
+      env.ring_prod[r] = cons;
+      env.ring_doorbell(r);
+      env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    end
+  endtask
+
+  // Each pause state is held past WDOG_LIMIT and the job still completes
+  // with its own status. A job in READY cannot wait longer than the decode
+  // ahead of it, which is counted, so there the dispatch-to-record time
+  // exceeds the limit instead.
+  task test_watchdog_pause();
+    tb_profile   prof;
+    tb_job       jobs[$];
+    logic [31:0] data;
+    int          limit;
+    int          large_n;
+    int          full_prod;
+    int          held;
+    longint      start_cycle;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    prof = new();
+    prof.set_random(env.max_couples, env.max_couples);
+    env.program_profile(1, prof);
+    large_n = prof.n_couples;
+
+    // READY behind the decode of the other half
+    limit = 26 * large_n;
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'(limit));
+    for (int j = 0; j < 2 * env.num_cores; j++) begin
+      tb_job job;
+      job            = env.new_job(1, large_n);
+      job.mask       = 0;
+      job.iterations = 8;
+      job.es_mode    = ALC_ES_OFF;
+      job.lsb_scale  = 2;
+      job.reenc_mode = ALC_REENC_MOTHER;
+      env.prepare(job);
+      jobs.push_back(job);
+      env.submit(job, 0);
+    end
+    env.wait_idle();
+    foreach (jobs[j]) begin
+      longint ready_wait;
+      longint elapsed;
+      bit     behind;
+      behind = 1'b0;
+      foreach (jobs[i]) begin
+        if (i != j && jobs[i].core == jobs[j].core && jobs[i].first_mon < jobs[j].first_mon) begin
+          behind = 1'b1;
+        end
+      end
+      if (!behind) continue;
+      ready_wait = jobs[j].first_mon - jobs[j].llr_region[0].last_read;
+      elapsed    = jobs[j].code_region.last_write - jobs[j].llr_region[0].first_read;
+      tb_info($sformatf("tag %0h: %0d cycles in READY, at least %0d from dispatch to record",
+                        jobs[j].tag, ready_wait, elapsed));
+      if (ready_wait < limit / 2 || elapsed <= limit) begin
+        tb_error($sformatf("tag %0h was not held in READY long enough (limit %0d)", jobs[j].tag,
+                           limit));
+      end
+    end
+    jobs.delete();
+
+    // Decoded behind a half whose record waits for ring space. The ring is
+    // filled first, then jobs are queued until the job queue takes no more
+    // records and a decoded job on every core cannot start its output.
+    limit = 14 * large_n;
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'(limit));
+    stop_consumer();
+    for (int j = 0; j < (1 << env.cring_log2) - 1; j++) begin
+      tb_job job;
+      job = env.new_job(0, 48);
+      env.randomize_job(job);
+      job.iterations = 1;
+      env.prepare(job);
+      env.submit(job, 1);
+    end
+    poll(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h1, 32'h1, 4000, data);
+    for (int j = 0; j < 8 * env.num_cores; j++) begin
+      tb_job job;
+      job            = env.new_job(1, large_n);
+      job.mask       = 0;
+      job.iterations = 2;
+      job.es_mode    = ALC_ES_OFF;
+      job.lsb_scale  = 2;
+      job.reenc_mode = ALC_REENC_MOTHER;
+      env.prepare(job);
+      jobs.push_back(job);
+      env.submit(job, 2 * (j % 2));
+    end
+
+    start_cycle = cif.cycle;
+    do begin
+      int held_cores[int];
+      env.wait_cycles(256);
+      foreach (jobs[j]) begin
+        if (jobs[j].dec_writes.exists(4) && jobs[j].dec_writes[4] == large_n &&
+            jobs[j].dec_region.write_bytes == 0 && jobs[j].code_region.write_bytes == 0 &&
+            cif.cycle - jobs[j].last_mon > limit + 2000) begin
+          held_cores[jobs[j].core] = 1;
+        end
+      end
+      held = held_cores.size();
+    end while (held < env.num_cores && cif.cycle - start_cycle < 200 * large_n);
+    if (held < env.num_cores) begin
+      tb_error($sformatf("%0d of %0d cores held a decoded job past the limit", held,
+                         env.num_cores));
+    end
+    full_prod = (env.cring_cons + (1 << env.cring_log2) - 1) & ((1 << env.cring_log2) - 1);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(full_prod));
+    foreach (jobs[j]) begin
+      if (jobs[j].code_region.write_bytes == jobs[j].code_bytes) begin
+        tb_info($sformatf("tag %0h on core %0d drained, record held %0d cycles so far",
+                          jobs[j].tag, jobs[j].core, cif.cycle - jobs[j].code_region.last_write));
+      end else if (jobs[j].last_mon >= 0) begin
+        tb_info($sformatf("tag %0h on core %0d decoded, %0d cycles so far without its output",
+                          jobs[j].tag, jobs[j].core, cif.cycle - jobs[j].last_mon));
+      end
+    end
+    fork
+      env.consumer();
+    join_none
+    env.wait_idle();
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'd0);
+  endtask
+
   function bit profile_pending(int p);
     foreach (env.sb.jobs[tag]) if (env.sb.jobs[tag].profile == p) return 1'b1;
     return 1'b0;
@@ -656,7 +972,7 @@ class tb_tests;
   // Measurements
   // ==========================================================================
 
-  function tb_job perf_job(int iterations);
+  function tb_job perf_job(int iterations, int replicas = 1);
     tb_job job;
     job            = env.new_job(0, 752);
     job.mask       = 0;
@@ -664,14 +980,16 @@ class tb_tests;
     job.es_mode    = ALC_ES_OFF;
     job.llr_width  = 8;
     job.lsb_scale  = 2;
-    job.replicas   = 1;
+    job.replicas   = replicas;
     job.reenc_mode = ALC_REENC_MOTHER;
     job.stim       = TB_STIM_NOISY;
     env.prepare(job);
     return job;
   endfunction
 
-  task test_perf_tput();
+  // Only the single-replica point has a target. The replica points report
+  // the cost of the extra LLR reads.
+  task test_perf_tput(int replicas = 1);
     tb_profile prof;
     tb_job     jobs[$];
     longint    done_cycles[$];
@@ -680,6 +998,7 @@ class tb_tests;
     longint    start;
     longint    stop_cycle;
     real       mbps;
+    real       read_rate;
     env.mem.set_fixed(200);
     env.axil.delay_pct = 0;
     prof = new();
@@ -688,7 +1007,7 @@ class tb_tests;
     total = 4 * env.num_cores;
     skip  = env.num_cores;
     for (int j = 0; j < total; j++) begin
-      jobs.push_back(perf_job(8));
+      jobs.push_back(perf_job(8, replicas));
       env.submit(jobs[$], j % ALC_NUM_RINGS);
     end
     env.wait_idle();
@@ -697,9 +1016,17 @@ class tb_tests;
     start      = done_cycles[skip-1];
     stop_cycle = done_cycles[total-1];
     mbps       = real'(2 * 752 * (total - skip)) * 533.0 / real'(stop_cycle - start);
-    tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
-                      total - skip, stop_cycle - start, mbps));
-    if (mbps < 850.0) tb_error("PERF throughput misses its target");
+    read_rate  = real'((replicas * jobs[0].stream_bytes / 16 + 4) * (total - skip)) /
+                 real'(stop_cycle - start);
+    if (replicas == 1) begin
+      tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
+                        total - skip, stop_cycle - start, mbps));
+      if (mbps < 850.0) tb_error("PERF throughput misses its target");
+    end else begin
+      tb_info($sformatf({"PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s,",
+                         " %.2f read beats per clock (no target)"}, replicas, total - skip,
+                        stop_cycle - start, mbps, read_rate));
+    end
   endtask
 
   task test_perf_latency();
@@ -757,8 +1084,9 @@ class tb_tests;
   // Dispatch
   // ==========================================================================
 
+  // The pause test fills the completion ring with three records.
   task run(string name);
-    start();
+    start((name == "watchdog_pause") ? 2 : 6);
     case (name)
       "smoke": test_smoke();
       "random": test_random();
@@ -772,9 +1100,13 @@ class tb_tests;
       "desc_err": test_desc_err();
       "abort": test_abort();
       "watchdog": test_watchdog();
+      "watchdog_pause": test_watchdog_pause();
+      "abort_done": test_abort_done();
       "profile_swap": test_profile_swap();
       "full": test_full();
       "perf_tput": test_perf_tput();
+      "perf_tput_rep2": test_perf_tput(2);
+      "perf_tput_rep4": test_perf_tput(4);
       "perf_latency": test_perf_latency();
       "perf_latency_r45": perf_latency_at(1, 6, 8, 0);
       "perf_latency_r67": perf_latency_at(2, 6, 8, 0);

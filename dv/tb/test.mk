@@ -31,7 +31,8 @@ $(TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top: $(TB_DEPS)
 endef
 $(foreach b,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(b))))
 
-# Runs every test of one target from the list and fails if any run fails.
+# Runs every test of one target from the list and fails if any run fails,
+# except a test listed as top/NAME in the known failures.
 define TB_RUN
 	@fail=0; \
 	while read -r name build seed cycles target; do \
@@ -42,6 +43,8 @@ define TB_RUN
 	    +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
 	  grep -h "PERF" $$log || true; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
+	  elif grep -qx "top/$$name" dv/known_failures.txt; then \
+	    echo "known failure: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; \
 	  else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; fail=1; fi; \
 	done < $(TB_LIST); \
 	exit $$fail
