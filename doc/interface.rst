@@ -706,6 +706,12 @@ A record is 16 bytes, four little-endian 32-bit words.
 Fields that a job did not reach are zero. A rejected, aborted or timed-out
 job and one with a read error have zero in words 2 and 3.
 
+A job that ends with WRITE_ERR has been decoded in full, and a failed output
+write does not stop its other writes. Its words 2 and 3 hold the values that
+the job would have reported without the error, which are HALF_ITERS and the
+CRC fields of its final decisions, and ENC_END_ERR and CHAN_ERRORS over every
+couple.
+
 9. Status codes and outcomes
 ============================
 
@@ -821,11 +827,29 @@ were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.
 
 The watchdog counts the cycles of a job from dispatch to the hand-over of its
-record. It does not count while the job waits in READY for its core's
-decoder, while it waits for its core's re-encoder and output unit held by the
-other half, or while its record waits for completion-ring space. When the
-count reaches WDOG_LIMIT the job is aborted with TIMEOUT. The status is fixed
-when the record is handed over.
+record. The table below gives the states and waits in which it counts and
+those in which it holds its count.
+
+.. list-table:: Watchdog count by wait
+   :header-rows: 1
+
+   * - state of the job and what it waits for
+     - counted
+   * - LOADING, including the wait for the core's loader and for LLR data
+     - yes
+   * - READY, while the other half of its core decodes
+     - no
+   * - DECODING
+     - yes
+   * - DECODED or DRAINING, while the other half holds the core's re-encoder or output unit
+     - no
+   * - DRAINING, while its own outputs are re-encoded and written, up to the last write response
+     - yes
+   * - record waiting for completion-ring space, also behind records of other cores
+     - no
+
+When the count reaches WDOG_LIMIT the job is aborted with TIMEOUT. The status
+is fixed when the record is handed over.
 
 10. Ordering and contention
 ===========================

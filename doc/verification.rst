@@ -59,12 +59,13 @@ test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilato
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
-                   cwerr, desc_err, abort, watchdog                     couples
+                   cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
+                   abort_done
 test-top           profile_swap, random, memstress                      4 cores with 512 couples
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
-perf-top           perf_tput, perf_latency                              16 cores with 2,048
-                                                                        couples
+perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
+                   perf_latency                                         couples
 formal             fifo, rr_arb, core_ctrl, dma_wr, dma_rd_short,       SymbiYosys and Verilator
                    dma_rd_long and their Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
@@ -94,12 +95,18 @@ Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
 Ring abort                                abort, ctrl abort, core abort
+Every aborted record below PROD at        abort_done
+ABORT_DONE
 Watchdog timeout                          watchdog
+Watchdog held in READY, DECODED and       watchdog_pause
+while a record waits for ring space
 Profile disabled and rewritten            profile_swap, ctrl profswap
 LLR read and decision write SLVERR        errors, tb_dma random
 Descriptor read error halts the ring      desc_err, ctrl descerr
 Record write error holds PROD             cwerr, ctrl cwerr
-Completion ring full                      ctrl cfull
+Completion ring full                      ctrl cfull, watchdog_pause
+Every recursive feedback tap set          random, test-model
+Record words 2 and 3 after WRITE_ERR      errors
 Reset in mid-traffic                      reset, ctrl midreset, core reset
 AXI4 ordering, outstanding reads and W    tb_dma, memstress, formal dma_rd and dma_wr
 beats ahead of AW
@@ -107,6 +114,7 @@ FIFO and arbiter                          formal fifo and rr_arb, every test
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency
+Replica throughput cost                   perf_tput_rep2, perf_tput_rep4
 Accuracy against floating point           accuracy
 ========================================  =============================================
 
