@@ -103,6 +103,8 @@ class tb_axi_mem;
   int              wr_peak;
   longint          order_count;
   longint          rd_beats;
+  longint          rd_bursts;
+  longint          rd_pending_sum;
   longint          wr_beats;
   longint          w_early;
   int              w_beat;
@@ -251,7 +253,9 @@ class tb_axi_mem;
         continue;
       end
 
+      rd_pending_sum += rd_outstanding;
       if (vif.arvalid && vif.arready) begin
+        rd_bursts++;
         burst.id    = int'(vif.arid);
         burst.addr  = longint'(vif.araddr);
         burst.beats = int'(vif.arlen) + 1;

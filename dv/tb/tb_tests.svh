@@ -988,17 +988,24 @@ class tb_tests;
   endfunction
 
   // Only the single-replica point has a target. The replica points report
-  // the cost of the extra LLR reads.
+  // the cost of the extra LLR reads and how busy the read port was.
   task test_perf_tput(int replicas = 1);
     tb_profile prof;
     tb_job     jobs[$];
     longint    done_cycles[$];
+    longint    sample_cycle[$];
+    longint    sample_beats[$];
+    longint    sample_bursts[$];
+    longint    sample_pending[$];
+    bit        sampling;
     int        total;
     int        skip;
+    int        first;
+    int        last;
     longint    start;
     longint    stop_cycle;
     real       mbps;
-    real       read_rate;
+    real       window;
     env.mem.set_fixed(200);
     env.axil.delay_pct = 0;
     prof = new();
@@ -1006,27 +1013,52 @@ class tb_tests;
     env.program_profile(0, prof);
     total = 4 * env.num_cores;
     skip  = env.num_cores;
+
+    // read port counters every 64 cycles
+    sampling = 1'b1;
+    fork
+      while (sampling) begin
+        sample_cycle.push_back(cif.cycle);
+        sample_beats.push_back(env.mem.rd_beats);
+        sample_bursts.push_back(env.mem.rd_bursts);
+        sample_pending.push_back(env.mem.rd_pending_sum);
+        env.wait_cycles(64);
+      end
+    join_none
+
     for (int j = 0; j < total; j++) begin
       jobs.push_back(perf_job(8, replicas));
       env.submit(jobs[$], j % ALC_NUM_RINGS);
     end
     env.wait_idle();
+    sampling = 1'b0;
     foreach (jobs[j]) done_cycles.push_back(jobs[j].done_cycle);
     done_cycles.sort();
     start      = done_cycles[skip-1];
     stop_cycle = done_cycles[total-1];
     mbps       = real'(2 * 752 * (total - skip)) * 533.0 / real'(stop_cycle - start);
-    read_rate  = real'((replicas * jobs[0].stream_bytes / 16 + 4) * (total - skip)) /
-                 real'(stop_cycle - start);
     if (replicas == 1) begin
       tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
                         total - skip, stop_cycle - start, mbps));
       if (mbps < 850.0) tb_error("PERF throughput misses its target");
-    end else begin
-      tb_info($sformatf({"PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s,",
-                         " %.2f read beats per clock (no target)"}, replicas, total - skip,
-                        stop_cycle - start, mbps, read_rate));
+      return;
     end
+
+    first = 0;
+    last  = sample_cycle.size() - 1;
+    foreach (sample_cycle[i]) begin
+      if (sample_cycle[i] <= start) first = i;
+      if (sample_cycle[i] >= stop_cycle && i < last) last = i;
+    end
+    window = real'(sample_cycle[last] - sample_cycle[first]);
+    tb_info($sformatf("PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s%s",
+                      replicas, total - skip, stop_cycle - start, mbps, " (no target)"));
+    tb_info($sformatf({"PERF read port, %0d replicas: %.2f beats per clock, %.1f bursts",
+                       " outstanding, %.1f beats per burst"}, replicas,
+                      real'(sample_beats[last] - sample_beats[first]) / window,
+                      real'(sample_pending[last] - sample_pending[first]) / window,
+                      real'(sample_beats[last] - sample_beats[first]) /
+                      real'(sample_bursts[last] - sample_bursts[first])));
   endtask
 
   task test_perf_latency();
