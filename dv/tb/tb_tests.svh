@@ -1004,6 +1004,7 @@ class tb_tests;
     int        last;
     longint    start;
     longint    stop_cycle;
+    longint    loads_end;
     real       mbps;
     real       window;
     env.mem.set_fixed(200);
@@ -1044,17 +1045,28 @@ class tb_tests;
       return;
     end
 
+    // port figures from the window start to the last LLR beat, because the
+    // final decodes leave the port idle
+    loads_end = start;
+    foreach (jobs[j]) begin
+      for (int r = 0; r < replicas; r++) begin
+        longint last_read;
+        last_read = jobs[j].llr_region[r].last_read;
+        if (last_read > loads_end) loads_end = last_read;
+      end
+    end
     first = 0;
     last  = sample_cycle.size() - 1;
     foreach (sample_cycle[i]) begin
       if (sample_cycle[i] <= start) first = i;
-      if (sample_cycle[i] >= stop_cycle && i < last) last = i;
+      if (sample_cycle[i] >= loads_end && i < last) last = i;
     end
     window = real'(sample_cycle[last] - sample_cycle[first]);
     tb_info($sformatf("PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s%s",
                       replicas, total - skip, stop_cycle - start, mbps, " (no target)"));
-    tb_info($sformatf({"PERF read port, %0d replicas: %.2f beats per clock, %.1f bursts",
-                       " outstanding, %.1f beats per burst"}, replicas,
+    tb_info($sformatf({"PERF read port, %0d replicas, %0d cycles to the last LLR beat: %.2f",
+                       " beats per clock, %.1f bursts outstanding, %.1f beats per burst"}, replicas,
+                      sample_cycle[last] - sample_cycle[first],
                       real'(sample_beats[last] - sample_beats[first]) / window,
                       real'(sample_pending[last] - sample_pending[first]) / window,
                       real'(sample_beats[last] - sample_beats[first]) /
