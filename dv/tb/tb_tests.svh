@@ -987,8 +987,8 @@ class tb_tests;
     return job;
   endfunction
 
-  // Only the single-replica point has a target. The replica points report
-  // the cost of the extra LLR reads and how busy the read port was.
+  // Only the single-replica point has a target. Every point reports how
+  // busy the read port was.
   task test_perf_tput(int replicas = 1);
     tb_profile prof;
     tb_job     jobs[$];
@@ -1042,7 +1042,9 @@ class tb_tests;
       tb_info($sformatf("PERF throughput: %0d jobs in %0d cycles, %.1f Mbit/s (target 850)",
                         total - skip, stop_cycle - start, mbps));
       if (mbps < 850.0) tb_error("PERF throughput misses its target");
-      return;
+    end else begin
+      tb_info($sformatf("PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s%s",
+                        replicas, total - skip, stop_cycle - start, mbps, " (no target)"));
     end
 
     // port figures from the window start to the last LLR beat, because the
@@ -1062,11 +1064,13 @@ class tb_tests;
       if (sample_cycle[i] >= loads_end && i < last) last = i;
     end
     window = real'(sample_cycle[last] - sample_cycle[first]);
-    tb_info($sformatf("PERF throughput, %0d replicas: %0d jobs in %0d cycles, %.1f Mbit/s%s",
-                      replicas, total - skip, stop_cycle - start, mbps, " (no target)"));
-    tb_info($sformatf({"PERF read port, %0d replicas, %0d cycles to the last LLR beat: %.2f",
+    if (window <= 0.0 || sample_bursts[last] == sample_bursts[first]) begin
+      tb_error("PERF read port: no LLR read after the first records");
+      return;
+    end
+    tb_info($sformatf({"PERF read port, %0d replica%s, %0d cycles to the last LLR beat: %.2f",
                        " beats per clock, %.1f bursts outstanding, %.1f beats per burst"}, replicas,
-                      sample_cycle[last] - sample_cycle[first],
+                      (replicas == 1) ? "" : "s", sample_cycle[last] - sample_cycle[first],
                       real'(sample_beats[last] - sample_beats[first]) / window,
                       real'(sample_pending[last] - sample_pending[first]) / window,
                       real'(sample_beats[last] - sample_beats[first]) /
