@@ -43,6 +43,8 @@ define TB_RUN
 	    +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
 	  grep -h "PERF" $$log || true; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
+	    if grep -qx "top/$$name" dv/known_failures.txt; then \
+	      echo "note: top $$name passes but is listed in dv/known_failures.txt"; fi; \
 	  elif grep -qx "top/$$name" dv/known_failures.txt; then \
 	    echo "known failure: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; \
 	  else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; fail=1; fi; \
