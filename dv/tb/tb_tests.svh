@@ -1007,6 +1007,7 @@ class tb_tests;
     longint    loads_end;
     real       mbps;
     real       window;
+    string     plural;
     env.mem.set_fixed(200);
     env.axil.delay_pct = 0;
     prof = new();
@@ -1068,9 +1069,10 @@ class tb_tests;
       tb_error("PERF read port: no LLR read after the first records");
       return;
     end
+    plural = (replicas == 1) ? "" : "s";
     tb_info($sformatf({"PERF read port, %0d replica%s, %0d cycles to the last LLR beat: %.2f",
                        " beats per clock, %.1f bursts outstanding, %.1f beats per burst"}, replicas,
-                      (replicas == 1) ? "" : "s", sample_cycle[last] - sample_cycle[first],
+                      plural, sample_cycle[last] - sample_cycle[first],
                       real'(sample_beats[last] - sample_beats[first]) / window,
                       real'(sample_pending[last] - sample_pending[first]) / window,
                       real'(sample_beats[last] - sample_beats[first]) /
