@@ -889,3 +889,39 @@ its core for about 13,100 cycles. Each replica adds its own LLR read beats,
 so four 8-bit replicas at rate 1/3 need more read bandwidth than the
 128-bit port carries, and throughput then falls in proportion to the read
 beats per job.
+
+The throughput at this point was measured with 8-bit LLRs at rate 1/3, early
+stop off, a 200-cycle memory latency and 16 cores, by ``make perf-top``
+(tests perf_tput, perf_tput_rep2 and perf_tput_rep4). The results for one,
+two and four replicas are listed below. Throughput counts the jobs completed
+after the first 16 records, and the read port figures run from that point to
+the last LLR beat.
+
+.. list-table:: Throughput by replica count
+   :header-rows: 1
+
+   * - replicas
+     - LLR read beats per job
+     - throughput
+     - read beats per clock
+     - read bursts outstanding, mean
+   * - 1
+     - 282
+     - 989.6 Mbit/s
+     - 0.43
+     - 8.2
+   * - 2
+     - 564
+     - 989.6 Mbit/s
+     - 0.71
+     - 13.7
+   * - 4
+     - 1,128
+     - 529.7 Mbit/s
+     - 0.74
+     - 14.1
+
+Two replicas cost nothing, because each load still fits under the decode of
+the other half. Four replicas make the read port the limit. Its bursts
+average 11.4 beats and 14.1 of them are outstanding on average, which carries
+only 0.74 beats per clock at a 200-cycle latency.

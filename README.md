@@ -84,6 +84,7 @@ make target that measured it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
+| same with two and four replicas | 989.6 and 529.7 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,857 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
@@ -114,14 +115,10 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
 | DMA proofs bounded only | the alc_dma read and write proofs of `make formal` are bounded at depths 12 to 14, too shallow to reach the 16-read and 8-write limits |
-| watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
-| ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it |
+| ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it. The top-level test abort_done fails on it and is listed in `dv/known_failures.txt` |
 | one read client reaches 0.5 beat per clock | alc_dma keeps one output register per client; two or more clients reach 1.0 |
 | a granted writer that delays its first beat holds the write path | the client contract forbids it, but only gaps after the first beat are asserted |
-| replica throughput not measured | no test runs the throughput point with several replicas |
 | small-N first half-iterations | with N = 48 and a 64-couple prologue the first half-iteration takes 193 cycles, above N + W + Lp + 24, because the acquisition waits for position Lp - 1 |
-| random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
-| WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
 | job-queue proofs partial | exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records; the job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle; the two-core bound was undecided |
 | mutant row 17 waived without a proof | it is equivalent by reasoning (alc_derm rewrites the quotient before reading it), but eqy or mcy has not proved it |
