@@ -706,6 +706,12 @@ A record is 16 bytes, four little-endian 32-bit words.
 Fields that a job did not reach are zero. A rejected, aborted or timed-out
 job and one with a read error have zero in words 2 and 3.
 
+A job that ends with WRITE_ERR has been decoded in full, and a failed output
+write does not stop its other writes. Its words 2 and 3 hold the values that
+the job would have reported without the error, which are HALF_ITERS and the
+CRC fields of its final decisions, and ENC_END_ERR and CHAN_ERRORS over every
+couple.
+
 9. Status codes and outcomes
 ============================
 
@@ -823,11 +829,29 @@ were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.
 
 The watchdog counts the cycles of a job from dispatch to the hand-over of its
-record. It does not count while the job waits in READY for its core's
-decoder, while it waits for its core's re-encoder and output unit held by the
-other half, or while its record waits for completion-ring space. When the
-count reaches WDOG_LIMIT the job is aborted with TIMEOUT. The status is fixed
-when the record is handed over.
+record. The table below gives the states and waits in which it counts and
+those in which it holds its count.
+
+.. list-table:: Watchdog count by wait
+   :header-rows: 1
+
+   * - state of the job and what it waits for
+     - counted
+   * - LOADING, including the wait for the core's loader and for LLR data
+     - yes
+   * - READY, while the other half of its core decodes
+     - no
+   * - DECODING
+     - yes
+   * - DECODED or DRAINING, while the other half holds the core's re-encoder or output unit
+     - no
+   * - DRAINING, while its own outputs are re-encoded and written, up to the last write response
+     - yes
+   * - record waiting for completion-ring space, also behind records of other cores
+     - no
+
+When the count reaches WDOG_LIMIT the job is aborted with TIMEOUT. The status
+is fixed when the record is handed over.
 
 10. Ordering and contention
 ===========================
@@ -867,3 +891,39 @@ its core for about 13,100 cycles. Each replica adds its own LLR read beats,
 so four 8-bit replicas at rate 1/3 need more read bandwidth than the
 128-bit port carries, and throughput then falls in proportion to the read
 beats per job.
+
+The throughput at this point was measured with 8-bit LLRs at rate 1/3, early
+stop off, a 200-cycle memory latency and 16 cores, by ``make perf-top``
+(tests perf_tput, perf_tput_rep2 and perf_tput_rep4). The results for one,
+two and four replicas are listed below. Throughput counts the jobs completed
+after the first 16 records, and the read port figures run from that point to
+the last LLR beat.
+
+.. list-table:: Throughput by replica count
+   :header-rows: 1
+
+   * - replicas
+     - LLR read beats per job
+     - throughput
+     - read beats per clock
+     - read bursts outstanding, mean
+   * - 1
+     - 282
+     - 989.6 Mbit/s
+     - 0.43
+     - 8.1
+   * - 2
+     - 564
+     - 989.6 Mbit/s
+     - 0.75
+     - 14.2
+   * - 4
+     - 1,128
+     - 594.8 Mbit/s
+     - 0.83
+     - 15.7
+
+Two replicas cost nothing, because each load still fits under the decode of
+the other half. Four replicas make the read port the limit. Its bursts
+average 11.4 beats and 15.7 of them are outstanding on average, which carries
+only 0.83 beats per clock at a 200-cycle latency.

@@ -76,6 +76,8 @@ class tb_axi_mem;
   int              lat_min      = 4;
   int              lat_max      = 120;
   int              fixed_lat    = 0;
+  int              b_lat_min    = 0;
+  int              b_lat_max    = 0;
   int              aw_ready_pct = 70;
   int              w_ready_pct  = 70;
   int              ar_ready_pct = 70;
@@ -101,6 +103,8 @@ class tb_axi_mem;
   int              wr_peak;
   longint          order_count;
   longint          rd_beats;
+  longint          rd_bursts;
+  longint          rd_pending_sum;
   longint          wr_beats;
   longint          w_early;
   int              w_beat;
@@ -195,6 +199,12 @@ class tb_axi_mem;
     return $urandom_range(lat_max, lat_min);
   endfunction
 
+  // last beat to write response, slowed apart from reads when b_lat_max is set
+  function longint write_latency();
+    if (b_lat_max == 0) return latency();
+    return $urandom_range(b_lat_max, b_lat_min);
+  endfunction
+
   // ==========================================================================
   // Request checks
   // ==========================================================================
@@ -243,7 +253,9 @@ class tb_axi_mem;
         continue;
       end
 
+      rd_pending_sum += rd_outstanding;
       if (vif.arvalid && vif.arready) begin
+        rd_bursts++;
         burst.id    = int'(vif.arid);
         burst.addr  = longint'(vif.araddr);
         burst.beats = int'(vif.arlen) + 1;
@@ -433,7 +445,7 @@ class tb_axi_mem;
         if (w_beat == burst.beats) begin
           void'(aw_q.pop_front());
           w_beat    = 0;
-          burst.due = cif.cycle + latency();
+          burst.due = cif.cycle + write_latency();
           b_q[burst.id].push_back(burst);
         end
       end

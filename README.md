@@ -84,6 +84,7 @@ make target that measured it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
+| same with two and four replicas | 989.6 and 594.8 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,800 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,887 and 10,858 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,184 cycles | 11,500 cycles | `make perf-top` |
@@ -118,10 +119,6 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
-| watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
-| replica throughput not measured | no test runs the throughput point with several replicas |
-| random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
-| WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
 | job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond 17 takes about a minute even with one core and one ring. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay of `make formal`. The job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle, and the two-core bound was undecided. |
 | mutant row 17 waived without a proof | it is equivalent by reasoning (alc_derm rewrites the quotient before reading it), but eqy or mcy has not proved it |
