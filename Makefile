@@ -72,17 +72,7 @@ test:
 # Outside CI: synthesis, layout, accuracy probe, performance
 # ----------------------------------------------------------------------------
 
-synth:
-	@mkdir -p $(BUILD)/synth
-	BUILD_FILE=rtl/alc_full.f $(YOSYS) -l $(BUILD)/synth/full.log -c syn/synth.tcl
-
-pnr:
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
-
-pnr-synth:
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -2,67 +2,43 @@
 # config.mk : ASAP7 layout build, two cores and 512 couples
 # ============================================================================
 
-ALC_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+include $(dir $(lastword $(MAKEFILE_LIST)))asap7.mk
 
-export PLATFORM         = asap7
-export DESIGN_NAME      = alc_top
-export DESIGN_NICKNAME  = alc_layout
+export DESIGN_NAME     = alc_top
+export DESIGN_NICKNAME = alc_layout
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
 
-# The layout file list includes the common list and names the macro models
-# for simulation and lint. The models are left out here because the liberty
-# views stand for them.
-ALC_LAYOUT_LIST := $(shell cd $(ALC_HOME)/rtl && \
-  for list in $$(sed -n 's/^-F //p' alc_layout.f) alc_layout.f; do \
-    grep -v '^[-+]' $$list; \
-  done | grep -v '^\.\./dv/')
-
-export VERILOG_FILES        := $(addprefix $(ALC_HOME)/rtl/,$(ALC_LAYOUT_LIST))
-export VERILOG_INCLUDE_DIRS := $(ALC_HOME)/rtl
-export VERILOG_DEFINES      = -D ALC_ASAP7_MACROS
-export VERILOG_TOP_PARAMS   = NUM_CORES 2 MAX_COUPLES 512
-export SDC_FILE             = $(ALC_HOME)/syn/constraint.sdc
+export VERILOG_FILES      := $(call alc_sources,alc_layout.f)
+export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 
 # ----------------------------------------------------------------------------
-# Synthesis
+# Hardened slice
 # ----------------------------------------------------------------------------
 
-export SYNTH_HDL_FRONTEND      = slang
-export SYNTH_ARGS              = -noabc
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
-export ADDER_MAP_FILE          =
+# alc_slice is laid out once from alc_slice/config.mk and placed twice as a
+# macro. Giving BLOCKS empty on the command line builds the top flat.
+export BLOCKS = alc_slice
 
-# ----------------------------------------------------------------------------
-# Corners and macros
-# ----------------------------------------------------------------------------
+ifneq ($(BLOCKS),)
+FLOW_VARIANT ?= base
+WORK_HOME    ?= .
 
-ALC_MACROS = fakeram7_256x32 \
-             fakeram7_128x64 \
-             fakeram_512x8 \
-             fakeregfile_32x46 \
-             fakeregfile_64x64 \
-             fakeregfile_128x64
+export ALC_BLOCK_NICKNAME = $(DESIGN_NICKNAME)_alc_slice
 
-export ADDITIONAL_LEFS = $(foreach macro,$(ALC_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(ALC_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+ALC_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(ALC_BLOCK_NICKNAME)/$(FLOW_VARIANT)
 
-export CORNER          = WC
-export CORNERS         = WC BC
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fake.*
+# The block abstract has one timing model per corner, while the flow expects
+# a single typical one. The macro libraries are pinned here so that each
+# corner reads its own model of the block, and the flow cannot append the
+# typical one.
+override export ADDITIONAL_LIBS = $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/alc_slice_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/alc_slice_BC.lib
 
-# ----------------------------------------------------------------------------
-# Floorplan and placement
-# ----------------------------------------------------------------------------
+$(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK_DIR)/alc_slice.lef ;
 
-export CORE_UTILIZATION  = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
-export MACRO_PLACE_HALO  = 2 2
-export PLACE_DENSITY     = 0.60
-export TNS_END_PERCENT   = 100
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+endif

@@ -1,122 +1,244 @@
 # ============================================================================
-# report_timing.tcl : worst setup paths and the units they cross
+# report_timing.tcl : OpenSTA setup timing of a netlist per unit
 # ============================================================================
 
-source $::env(SCRIPTS_DIR)/load.tcl
-
-if {[info exists ::env(TIMING_STAGE)]} {
-  set stage $::env(TIMING_STAGE)
-} else {
-  set stage 2_floorplan
-}
-if {[info exists ::env(TIMING_PATHS)]} {
-  set path_count $::env(TIMING_PATHS)
-} else {
-  set path_count 10
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
 }
 
-load_design $stage.odb $stage.sdc
+set top        $::env(STA_TOP)
+set netlists   $::env(STA_NETLISTS)
+set libraries  $::env(STA_LIBS)
+set sdc_file   $::env(STA_SDC)
+set path_count [env_or STA_PATHS 20]
+set report     [env_or STA_REPORT ""]
 
-# Before placement the reset tree is a single net of every flop, and buffers
-# can only be placed later. An estimate from synthesis therefore resizes the
-# cells and leaves the reset release out, which placement times in full.
-if {[info exists ::env(TIMING_REPAIR)] && $::env(TIMING_REPAIR)} {
-  repair_design
-  set_false_path -from [get_cells u_rst_sync/*]
+# ----------------------------------------------------------------------------
+# Read and link
+# ----------------------------------------------------------------------------
+
+foreach library $libraries {
+  read_liberty $library
 }
+foreach netlist $netlists {
+  read_verilog $netlist
+}
+link_design $top
+read_sdc $sdc_file
+
+# The reset nets are unbuffered before placement, so recovery and removal
+# checks are left to the layout flow and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
 
 # ----------------------------------------------------------------------------
 # Unit of a pin
 # ----------------------------------------------------------------------------
 
-# Instance names keep the hierarchy. The unit of a pin is its instance path
-# less the cell, descending through the slice, core and SISO wrappers.
-proc pin_unit {pin_name} {
-  set levels [lrange [split $pin_name "/"] 0 end-2]
-  if {[llength $levels] == 0} {
-    return top
-  }
-  set unit {}
-  foreach level $levels {
-    lappend unit $level
-    if {![regexp {u_slice$|^u_core$|^u_siso$} $level]} {
-      break
+# Splits a hierarchical name at the dividers that are not escaped.
+proc split_path {name} {
+  set parts {}
+  set part ""
+  set escaped 0
+  foreach char [split $name ""] {
+    if {$escaped} {
+      append part $char
+      set escaped 0
+    } elseif {$char eq "\\"} {
+      append part $char
+      set escaped 1
+    } elseif {$char eq "/"} {
+      lappend parts $part
+      set part ""
+    } else {
+      append part $char
     }
   }
-  return [join $unit "/"]
+  lappend parts $part
+  return $parts
+}
+
+# The unit of a pin is the module that holds its cell, named by module and
+# instance path (alc_acs at u_core/u_siso/u_fwd).
+set unit_cache [dict create]
+proc pin_unit {pin_name} {
+  global unit_cache top
+  set levels [lrange [split_path $pin_name] 0 end-2]
+  if {[llength $levels] == 0} {
+    return "$top (top)"
+  }
+  set parent [join $levels "/"]
+  if {![dict exists $unit_cache $parent]} {
+    set module [get_property [get_cells $parent] ref_name]
+    set module [lindex [split $module {$}] 0]
+    dict set unit_cache $parent "$module ($parent)"
+  }
+  return [dict get $unit_cache $parent]
+}
+
+proc path_units {points} {
+  set units {}
+  foreach point $points {
+    set unit [pin_unit [get_full_name [get_property $point pin]]]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return $units
+}
+
+proc unit_module {unit} {
+  return [lindex [split $unit] 0]
+}
+
+# ----------------------------------------------------------------------------
+# Output
+# ----------------------------------------------------------------------------
+
+set output {}
+if {$report ne ""} {
+  set output [open $report w]
+}
+
+proc emit {text} {
+  global output
+  puts $text
+  if {$output ne {}} {
+    puts $output $text
+  }
+}
+
+proc rule {} {
+  emit [string repeat "-" 110]
 }
 
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 
-foreach scene {WC BC} {
-  foreach delay {max min} {
-    set worst [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1]
-    if {[llength $worst] > 0} {
-      puts [format "scene %-3s %-3s worst slack %9.1f ps" $scene $delay \
-        [get_property [lindex $worst 0] slack]]
-    }
+set worst [find_timing_paths -path_delay max -group_path_count 1]
+if {[llength $worst] == 0} {
+  error "sta: no constrained setup path in $top"
+}
+set worst_slack [get_property [lindex $worst 0] slack]
+set endpoints [find_timing_paths -path_delay max -group_path_count 1000000 \
+  -endpoint_path_count 1 -sort_by_slack]
+
+set failing 0
+set total_negative 0.0
+foreach path_end $endpoints {
+  set slack [get_property $path_end slack]
+  if {$slack < 0} {
+    incr failing
+    set total_negative [expr {$total_negative + $slack}]
   }
 }
-report_tns -max -digits 1
-report_tns -min -digits 1
+
+emit "summary"
+rule
+emit [format "%-28s %s" design $top]
+emit [format "%-28s %s" clock_period_ps [get_property [get_clocks clk_i] period]]
+emit [format "%-28s %.1f" worst_setup_slack_ps $worst_slack]
+emit [format "%-28s %.1f" total_negative_slack_ps $total_negative]
+emit [format "%-28s %d" failing_endpoints $failing]
+emit [format "%-28s %d" timed_endpoints [llength $endpoints]]
+rule
 
 # ----------------------------------------------------------------------------
 # Worst paths, one per endpoint
 # ----------------------------------------------------------------------------
 
-set paths [find_timing_paths -path_delay max -scenes WC -group_path_count $path_count \
-  -endpoint_path_count 1 -sort_by_slack]
-
-puts ""
-puts [string repeat "-" 100]
-puts [format "%3s %9s %6s  %-40s %s" rank slack levels endpoint units]
-puts [string repeat "-" 100]
+emit ""
+emit "worst paths"
+rule
+emit [format "%4s %9s %6s  %s" rank slack levels "start > end, units crossed"]
+rule
 set rank 0
-foreach path_end [lrange $paths 0 [expr {$path_count - 1}]] {
+foreach path_end [lrange $endpoints 0 [expr {$path_count - 1}]] {
   incr rank
-  set units {}
-  set levels 0
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    set pin_name [get_full_name $pin]
-    set unit [pin_unit $pin_name]
-    if {[lindex $units end] ne $unit} {
-      lappend units $unit
-    }
-    incr levels
-  }
-  set endpoint [get_full_name [get_property $path_end endpoint]]
-  puts [format "%3d %9.1f %6d  %-40s %s" $rank [get_property $path_end slack] \
-    [expr {$levels / 2}] $endpoint [join $units " > "]]
-}
-puts [string repeat "-" 100]
-
-# ----------------------------------------------------------------------------
-# Worst path per endpoint unit
-# ----------------------------------------------------------------------------
-
-set many [find_timing_paths -path_delay max -scenes WC -group_path_count 20000 \
-  -endpoint_path_count 1 -sort_by_slack]
-set seen [dict create]
-
-puts ""
-puts [string repeat "-" 100]
-puts [format "%9s %6s  %-40s %s" slack levels "endpoint unit" "start unit"]
-puts [string repeat "-" 100]
-foreach path_end $many {
   set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  emit [format "%4d %9.1f %6d  %s" $rank [get_property $path_end slack] \
+    [expr {[llength $points] / 2}] "$start > $end"]
+  emit [format "%22s units: %s" "" [join [path_units $points] " > "]]
+}
+rule
+
+# ----------------------------------------------------------------------------
+# Worst slack per endpoint unit
+# ----------------------------------------------------------------------------
+
+set per_unit [dict create]
+foreach path_end $endpoints {
   set end_unit [pin_unit [get_full_name [get_property $path_end endpoint]]]
-  if {[dict exists $seen $end_unit]} {
+  if {[dict exists $per_unit $end_unit]} {
+    dict with per_unit $end_unit {
+      incr endpoint_count
+    }
     continue
   }
-  dict set seen $end_unit 1
+  set points [get_property $path_end points]
   set start_unit [pin_unit [get_full_name [get_property [lindex $points 0] pin]]]
-  puts [format "%9.1f %6d  %-40s %s" [get_property $path_end slack] \
-    [expr {[llength $points] / 2}] $end_unit $start_unit]
+  dict set per_unit $end_unit [dict create slack [get_property $path_end slack] \
+    start $start_unit endpoint_count 1 crossed [path_units $points]]
 }
-puts [string repeat "-" 100]
 
-report_checks -path_delay max -scenes WC -group_path_count 3 -endpoint_path_count 1 \
+emit ""
+emit "worst slack per endpoint unit"
+rule
+emit [format "%9s %9s  %-56s %s" slack endpoints "endpoint unit" "start unit"]
+rule
+foreach unit [dict keys $per_unit] {
+  dict with per_unit $unit {
+    emit [format "%9.1f %9d  %-56s %s" $slack $endpoint_count $unit $start]
+  }
+}
+rule
+
+# ----------------------------------------------------------------------------
+# Units crossed by failing paths
+# ----------------------------------------------------------------------------
+
+emit ""
+emit "units crossed by the worst path into each failing unit"
+rule
+dict for {unit record} $per_unit {
+  if {[dict get $record slack] >= 0} {
+    break
+  }
+  emit [format "%9.1f  %s" [dict get $record slack] [join [dict get $record crossed] " > "]]
+}
+rule
+
+# ----------------------------------------------------------------------------
+# Worst slack per module
+# ----------------------------------------------------------------------------
+
+set per_module [dict create]
+dict for {unit record} $per_unit {
+  set module [unit_module $unit]
+  set slack [dict get $record slack]
+  if {![dict exists $per_module $module] || $slack < [dict get $per_module $module]} {
+    dict set per_module $module $slack
+  }
+}
+
+emit ""
+emit "worst slack per module"
+rule
+emit [format "%-28s %9s" module slack]
+rule
+foreach module [lsort [dict keys $per_module]] {
+  emit [format "%-28s %9.1f" $module [dict get $per_module $module]]
+}
+rule
+
+if {$output ne {}} {
+  close $output
+}
+
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1

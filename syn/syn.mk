@@ -1,0 +1,129 @@
+# ============================================================================
+# syn.mk : synthesis, timing, layout and gate-level targets
+# ============================================================================
+
+SYN_BUILD      := $(abspath $(BUILD))
+SYN_FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+SYN_PYTHON     ?= python3
+STA            ?= sta
+
+SYN_LAYOUT_CFG := $(CURDIR)/syn/config.mk
+SYN_SLICE_CFG  := $(CURDIR)/syn/alc_slice/config.mk
+SYN_FULL_CFG   := $(CURDIR)/syn/full/config.mk
+SYN_FULL_SLICE := $(CURDIR)/syn/full/alc_slice/config.mk
+
+# Work folders of the flow, one per build
+SYN_LAYOUT_DIR := $(SYN_BUILD)/pnr-synth
+SYN_SLICE_DIR  := $(SYN_BUILD)/slice
+SYN_FULL_DIR   := $(SYN_BUILD)/synth
+SYN_PNR_DIR    := $(SYN_BUILD)/pnr
+
+# Flow results of a work folder, a nickname and a file
+syn_result = $(1)/results/asap7/$(2)/base/$(3)
+syn_report = $(1)/reports/asap7/$(2)/base/$(3)
+
+SYN_LAYOUT_NETLIST := $(call syn_result,$(SYN_LAYOUT_DIR),alc_layout,1_2_yosys.v)
+SYN_SLICE_NETLIST  := $(call syn_result,$(SYN_SLICE_DIR),alc_slice,1_2_yosys.v)
+SYN_FULL_NETLIST   := $(call syn_result,$(SYN_FULL_DIR)/top,alc_full,1_2_yosys.v)
+SYN_FULL_SLICE_V   := $(call syn_result,$(SYN_FULL_DIR)/slice,alc_full_slice,1_2_yosys.v)
+
+.PHONY: synth pnr pnr-check pnr-slice-floorplan pnr-synth pnr-synth-slice timing-layout timing-slice
+
+# ----------------------------------------------------------------------------
+# Flow runs
+# ----------------------------------------------------------------------------
+
+# Runs one flow target in a work folder and shows the log tail on failure.
+# $(1) folder, $(2) config, $(3) target, $(4) extra variables
+define syn_flow
+	@mkdir -p $(1)
+	@echo "flow: $(notdir $(2)) $(3) in $(1)"
+	@cd $(1) && $(SYN_FLOW) DESIGN_CONFIG=$(2) $(4) $(3) > $(1)/$(notdir $(3)).log 2>&1 || \
+	  { tail -n 40 $(1)/$(notdir $(3)).log; exit 1; }
+endef
+
+# Prints the liberty files of one corner of a config.
+syn_libs = $$($(SYN_FLOW) -s DESIGN_CONFIG=$(1) $(3) print-$(2)_LIB_FILES | sed 's/^[A-Z_]*: //')
+
+# ----------------------------------------------------------------------------
+# Timing of a netlist at the slow corner
+# ----------------------------------------------------------------------------
+
+# $(1) top, $(2) netlists, $(3) config for the liberty files, $(4) report,
+# $(5) extra variables of the config
+define syn_timing
+	@echo "timing: $(1) at WC"
+	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_LIBS="$(call syn_libs,$(3),WC,$(5))" \
+	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_REPORT=$(4) \
+	  $(STA) -no_init -no_splash -exit syn/report_timing.tcl > $(basename $(4)).log 2>&1 || \
+	  { tail -n 20 $(basename $(4)).log; exit 1; }
+	@sed -n '/^summary/,/^$$/p' $(4)
+endef
+
+# ----------------------------------------------------------------------------
+# Two-core layout build, flat, and the slice alone
+# ----------------------------------------------------------------------------
+
+# Each run starts from a clean synthesis, because the flow does not track
+# changes of the config files.
+pnr-synth:
+	$(call syn_flow,$(SYN_LAYOUT_DIR),$(SYN_LAYOUT_CFG),clean_synth,BLOCKS=)
+	$(call syn_flow,$(SYN_LAYOUT_DIR),$(SYN_LAYOUT_CFG),synth,BLOCKS=)
+	@$(SYN_PYTHON) syn/cell_report.py --budget \
+	  $(call syn_report,$(SYN_LAYOUT_DIR),alc_layout,synth_stat.txt) > $(SYN_LAYOUT_DIR)/cells.txt
+	@cat $(SYN_LAYOUT_DIR)/cells.txt
+
+pnr-synth-slice:
+	$(call syn_flow,$(SYN_SLICE_DIR),$(SYN_SLICE_CFG),clean_synth)
+	$(call syn_flow,$(SYN_SLICE_DIR),$(SYN_SLICE_CFG),synth)
+	@$(SYN_PYTHON) syn/cell_report.py --budget \
+	  $(call syn_report,$(SYN_SLICE_DIR),alc_slice,synth_stat.txt) > $(SYN_SLICE_DIR)/cells.txt
+	@cat $(SYN_SLICE_DIR)/cells.txt
+
+timing-layout:
+	@test -f $(SYN_LAYOUT_NETLIST) || { echo "timing-layout: run make pnr-synth first"; exit 1; }
+	$(call syn_timing,alc_top,$(SYN_LAYOUT_NETLIST),$(SYN_LAYOUT_CFG),$(SYN_LAYOUT_DIR)/timing.txt,BLOCKS=)
+
+timing-slice:
+	@test -f $(SYN_SLICE_NETLIST) || { echo "timing-slice: run make pnr-synth-slice first"; exit 1; }
+	$(call syn_timing,alc_slice,$(SYN_SLICE_NETLIST),$(SYN_SLICE_CFG),$(SYN_SLICE_DIR)/timing.txt)
+
+# ----------------------------------------------------------------------------
+# Sixteen-core build, the slice synthesized once
+# ----------------------------------------------------------------------------
+
+# The top netlist holds alc_slice as a black box, so only the netlist step of
+# the flow is run. OpenSTA links the slice netlist under it.
+synth:
+	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),clean_synth)
+	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),$(SYN_FULL_SLICE_V))
+	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),clean_synth)
+	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),$(SYN_FULL_NETLIST))
+	@$(SYN_PYTHON) syn/cell_report.py \
+	  --slice-stat $(call syn_report,$(SYN_FULL_DIR)/slice,alc_full_slice,synth_stat.txt) \
+	  $(call syn_report,$(SYN_FULL_DIR)/top,alc_full,synth_stat.txt) > $(SYN_FULL_DIR)/cells.txt
+	$(call syn_timing,alc_top,$(SYN_FULL_SLICE_V) $(SYN_FULL_NETLIST),$(SYN_FULL_CFG),$(SYN_FULL_DIR)/timing.txt)
+	@{ sed -n '/^summary/,/^$$/p' $(SYN_FULL_DIR)/cells.txt; \
+	   sed -n '/^summary/,/^$$/p' $(SYN_FULL_DIR)/timing.txt; } > $(SYN_FULL_DIR)/summary.txt
+	@grep -q '^macros ' $(SYN_FULL_DIR)/summary.txt && \
+	  grep -q '^worst_setup_slack_ps ' $(SYN_FULL_DIR)/summary.txt || \
+	  { echo "synth: a report section is missing"; exit 1; }
+	@cat $(SYN_FULL_DIR)/cells.txt
+	@sed -n '/^worst slack per module/,$$p' $(SYN_FULL_DIR)/timing.txt
+
+# ----------------------------------------------------------------------------
+# Layout, the slice hardened first
+# ----------------------------------------------------------------------------
+
+# The flow lays out alc_slice from syn/alc_slice/config.mk, writes its
+# abstract and places it twice in the top.
+pnr:
+	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_LAYOUT_CFG),finish)
+	$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) alc_layout_alc_slice alc_layout
+
+# Floorplan of the block alone, to try its size and macro placement.
+pnr-slice-floorplan:
+	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_SLICE_CFG),floorplan,ALC_BLOCK_NICKNAME=alc_layout_alc_slice)
