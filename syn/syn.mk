@@ -127,3 +127,48 @@ pnr-check:
 # Floorplan of the block alone, to try its size and macro placement.
 pnr-slice-floorplan:
 	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_SLICE_CFG),floorplan,ALC_BLOCK_NICKNAME=alc_layout_alc_slice)
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the flat two-core netlist
+# ----------------------------------------------------------------------------
+
+SYN_GL_DIR    := $(SYN_BUILD)/gl
+SYN_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SYN_GL_LOGIC  := $(addprefix $(SYN_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+                 asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+                 asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+SYN_GL_MACROS := dv/ram/alc_fakeram_model.sv dv/ram/alc_fakeregfile_model.sv
+SYN_GL_TEST   ?= smoke
+
+.PHONY: gl-top gl-reset
+
+# The testbench sets the RTL parameters of alc_top, which the netlist no
+# longer has, so a missing parameter is not an error here.
+gl-top:
+	@test -f $(SYN_LAYOUT_NETLIST) || { echo "gl-top: run make pnr-synth first"; exit 1; }
+	@mkdir -p $(SYN_GL_DIR)/verilator
+	@$(SYN_PYTHON) syn/gl/gl_bind.py $(SYN_LAYOUT_NETLIST) $(SYN_GL_DIR)/verilator/gl_bind.sv
+	$(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN -GNUM_CORES=2 -GMAX_COUPLES=512 \
+	  rtl/alc_pkg.sv $(SYN_GL_LOGIC) syn/gl/alc_asap7_seq.v $(SYN_GL_MACROS) \
+	  $(SYN_LAYOUT_NETLIST) $(SYN_GL_DIR)/verilator/gl_bind.sv $(TB_SV) $(TB_C) \
+	  --Mdir $(SYN_GL_DIR)/verilator -o Vtb_top > $(SYN_GL_DIR)/verilator/build.log 2>&1 || \
+	  { tail -n 40 $(SYN_GL_DIR)/verilator/build.log; exit 1; }
+	@$(SYN_GL_DIR)/verilator/Vtb_top +TEST=$(SYN_GL_TEST) +MAX_CYCLES=400000 +verilator+seed+1 \
+	  +verilator+rand+reset+2 > $(SYN_GL_DIR)/verilator/$(SYN_GL_TEST).log 2>&1; \
+	  if grep -q "^PASS: $(SYN_GL_TEST)" $(SYN_GL_DIR)/verilator/$(SYN_GL_TEST).log; then \
+	    echo "PASS: gl-top $(SYN_GL_TEST)"; \
+	  else \
+	    grep -m 8 "ERROR\|FAIL\|Error" $(SYN_GL_DIR)/verilator/$(SYN_GL_TEST).log; \
+	    echo "FAIL: gl-top $(SYN_GL_TEST) (see $(SYN_GL_DIR)/verilator/$(SYN_GL_TEST).log)"; exit 1; \
+	  fi
+
+gl-reset:
+	@test -f $(SYN_LAYOUT_NETLIST) || { echo "gl-reset: run make pnr-synth first"; exit 1; }
+	@mkdir -p $(SYN_GL_DIR)/icarus
+	iverilog -g2012 -s tb_gl_reset -o $(SYN_GL_DIR)/icarus/gl_reset.vvp \
+	  $(wildcard $(SYN_CELLS)/*RVT*.v) $(SYN_CELLS)/empty.v $(SYN_GL_MACROS) \
+	  $(SYN_LAYOUT_NETLIST) syn/gl/tb_gl_reset.sv > $(SYN_GL_DIR)/icarus/build.log 2>&1 || \
+	  { tail -n 40 $(SYN_GL_DIR)/icarus/build.log; exit 1; }
+	@vvp -n $(SYN_GL_DIR)/icarus/gl_reset.vvp > $(SYN_GL_DIR)/icarus/gl_reset.log 2>&1; \
+	  grep "ERROR\|PASS\|FAIL" $(SYN_GL_DIR)/icarus/gl_reset.log | head -n 21; \
+	  grep -q "^PASS: gl_reset" $(SYN_GL_DIR)/icarus/gl_reset.log
