@@ -19,8 +19,9 @@ export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 # ----------------------------------------------------------------------------
 
 # alc_slice is laid out once from alc_slice/config.mk and placed twice as a
-# macro. Giving BLOCKS empty on the command line builds the top flat.
-export BLOCKS = alc_slice
+# macro. Giving BLOCKS empty on the command line builds the top flat. BLOCKS
+# is not exported, because the block build would then harden itself again.
+BLOCKS = alc_slice
 
 ifneq ($(BLOCKS),)
 FLOW_VARIANT ?= base
