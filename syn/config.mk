@@ -40,6 +40,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/al
 
 $(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK_DIR)/alc_slice.lef ;
 
+export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 endif
