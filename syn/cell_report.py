@@ -60,7 +60,7 @@ def parse_stat(path):
             if name in modules:
                 raise ReportError(f"{where}: module {name} listed twice")
             module = name
-            modules[module] = {"cells": None, "types": {}, "children": {}}
+            modules[module] = {"cells": 0, "area": False, "types": {}, "children": {}}
             state = "module"
             group = None
             continue
@@ -75,6 +75,7 @@ def parse_stat(path):
             if area:
                 if area.group(2) != module:
                     raise ReportError(f"{where}: area line of {area.group(2)} inside {module}")
+                modules[module]["area"] = True
                 continue
             count = COUNT_LINE.match(line)
             if count:
@@ -114,9 +115,11 @@ def parse_stat(path):
         raise ReportError(f"{path}: no module section")
     if state != "hierarchy" or "cells" not in hierarchy_total:
         raise ReportError(f"{path}: no design hierarchy section with a cell total")
+    # A module without cells of its own has no cells line, so its section
+    # counts as complete once the area line closes it.
     for name, record in modules.items():
-        if record["cells"] is None:
-            raise ReportError(f"{path}: module {name} has no cell count")
+        if not record["area"]:
+            raise ReportError(f"{path}: module {name} has no area line")
     return modules, hierarchy_total
 
 
@@ -300,7 +303,7 @@ def main():
             print(f"{'item':<28} {'cells':>10} {'budget':>10}", file=out)
             rule(out)
             for module, count, cells, _ in slices:
-                budget_line(out, base_name(module) + " " + module.split(".")[-1], cells, SLICE_BUDGET)
+                budget_line(out, module.split("$")[-1].split(".", 1)[-1], cells, SLICE_BUDGET)
             budget_line(out, "shared units", shared, SHARED_BUDGET)
             rule(out)
 
