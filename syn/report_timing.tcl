@@ -30,8 +30,13 @@ link_design $top
 read_sdc $sdc_file
 
 # The reset nets are unbuffered before placement, so recovery and removal
-# checks are left to the layout flow and only data pins are timed here.
+# checks and the paths that start at the reset synchronizer are left to the
+# layout flow. Only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
+set reset_sources [get_cells -quiet u_rst_sync/*]
+if {[llength $reset_sources] > 0} {
+  set_false_path -from $reset_sources
+}
 
 # ----------------------------------------------------------------------------
 # Unit of a pin
@@ -144,6 +149,7 @@ emit [format "%-28s %.1f" worst_setup_slack_ps $worst_slack]
 emit [format "%-28s %.1f" total_negative_slack_ps $total_negative]
 emit [format "%-28s %d" failing_endpoints $failing]
 emit [format "%-28s %d" timed_endpoints [llength $endpoints]]
+emit [format "%-28s %d" reset_sources_cut [llength $reset_sources]]
 rule
 
 # ----------------------------------------------------------------------------
