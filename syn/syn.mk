@@ -96,9 +96,9 @@ timing-slice:
 # the flow is run. OpenSTA links the slice netlist under it.
 synth:
 	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),clean_synth)
-	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),$(SYN_FULL_SLICE_V))
+	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),results/asap7/alc_full_slice/base/1_2_yosys.v)
 	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),clean_synth)
-	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),$(SYN_FULL_NETLIST))
+	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),results/asap7/alc_full/base/1_2_yosys.v)
 	@$(SYN_PYTHON) syn/cell_report.py \
 	  --slice-stat $(call syn_report,$(SYN_FULL_DIR)/slice,alc_full_slice,synth_stat.txt) \
 	  $(call syn_report,$(SYN_FULL_DIR)/top,alc_full,synth_stat.txt) > $(SYN_FULL_DIR)/cells.txt

@@ -2,9 +2,9 @@
 // alc_asap7_seq.v : ASAP7 flop models for Verilator
 // ============================================================================
 
-// The platform models of these cells are built on UDP tables, which
-// Verilator does not read. These follow the liberty functions, with SETN
-// taking priority when both asynchronous pins are low.
+// The platform models of these cells are built on UDP tables, which are not
+// read by Verilator. These follow the liberty functions, with SETN taking
+// priority when both asynchronous pins are low.
 
 module DFFASRHQNx1_ASAP7_75t_R (
   output reg QN,
