@@ -135,22 +135,36 @@ class Design:
     def own(self, module):
         return self.modules[module]["cells"]
 
+    # A black box is listed as a cell or as a submodule without a section,
+    # depending on how the netlist was read.
+    def blackboxes(self, module):
+        found = {}
+        for cell, count in self.modules[module]["types"].items():
+            if cell in self.blackbox_cells:
+                found[cell] = found.get(cell, 0) + count
+        for child, count in self.modules[module]["children"].items():
+            if child not in self.modules:
+                if child not in self.blackbox_cells:
+                    raise ReportError(f"submodule {child} of {module} has no section")
+                found[child] = found.get(child, 0) + count
+        return found
+
     def hier(self, module):
         total = self.own(module)
         for child, count in self.modules[module]["children"].items():
-            if child not in self.modules:
-                raise ReportError(f"submodule {child} of {module} has no section")
-            total += count * self.hier(child)
-        for cell, count in self.modules[module]["types"].items():
-            if cell in self.blackbox_cells:
-                total += count * (self.blackbox_cells[cell] - 1)
+            if child in self.modules:
+                total += count * self.hier(child)
+        for cell, count in self.blackboxes(module).items():
+            listed = self.modules[module]["types"].get(cell, 0)
+            total += count * self.blackbox_cells[cell] - listed
         return total
 
     def macros(self, module):
         total = sum(count for cell, count in self.modules[module]["types"].items()
                     if MACRO_PATTERN.match(cell))
         for child, count in self.modules[module]["children"].items():
-            total += count * self.macros(child)
+            if child in self.modules:
+                total += count * self.macros(child)
         return total
 
     def instances(self, top):
@@ -159,10 +173,15 @@ class Design:
         def walk(module, weight):
             found[module] = found.get(module, 0) + weight
             for child, count in self.modules[module]["children"].items():
-                walk(child, weight * count)
+                if child in self.modules:
+                    walk(child, weight * count)
 
         walk(top, 1)
         return found
+
+    def blackbox_instances(self, top, cell):
+        return sum(weight * self.blackboxes(module).get(cell, 0)
+                   for module, weight in self.instances(top).items())
 
 
 def top_name(modules):
@@ -252,8 +271,7 @@ def main():
     for module, count in design.instances(top).items():
         if base_name(module) == SLICE:
             slices.append((module, count, design.hier(module), design.macros(module)))
-    black_slices = sum(count for record in modules.values()
-                       for cell, count in record["types"].items() if cell == SLICE)
+    black_slices = design.blackbox_instances(top, SLICE) if blackbox_cells else 0
 
     macros = design.macros(top)
     if slice_design is not None:
