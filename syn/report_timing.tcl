@@ -23,7 +23,18 @@ set report     [env_or STA_REPORT ""]
 foreach library $libraries {
   read_liberty $library
 }
+# A black box keeps its parameter overrides in the netlist, which OpenSTA
+# cannot read, so they are stripped into a copy beside the report.
 foreach netlist $netlists {
+  set handle [open $netlist r]
+  set text [read $handle]
+  close $handle
+  if {[regsub -all {#\(\n(    \.[^\n]*\n)*  \) } $text {} text] > 0} {
+    set netlist [file rootname $report].[file tail $netlist]
+    set handle [open $netlist w]
+    puts -nonewline $handle $text
+    close $handle
+  }
   read_verilog $netlist
 }
 link_design $top

@@ -27,7 +27,7 @@ SYN_SLICE_NETLIST  := $(call syn_result,$(SYN_SLICE_DIR),alc_slice,1_2_yosys.v)
 SYN_FULL_NETLIST   := $(call syn_result,$(SYN_FULL_DIR)/top,alc_full,1_2_yosys.v)
 SYN_FULL_SLICE_V   := $(call syn_result,$(SYN_FULL_DIR)/slice,alc_full_slice,1_2_yosys.v)
 
-.PHONY: synth pnr pnr-check pnr-slice-floorplan pnr-synth pnr-synth-slice timing-layout timing-slice
+.PHONY: synth synth-report pnr pnr-check pnr-slice-floorplan pnr-synth pnr-synth-slice timing-layout timing-slice
 
 # ----------------------------------------------------------------------------
 # Flow runs
@@ -99,6 +99,11 @@ synth:
 	$(call syn_flow,$(SYN_FULL_DIR)/slice,$(SYN_FULL_SLICE),results/asap7/alc_full_slice/base/1_2_yosys.v)
 	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),clean_synth)
 	$(call syn_flow,$(SYN_FULL_DIR)/top,$(SYN_FULL_CFG),results/asap7/alc_full/base/1_2_yosys.v)
+	@$(MAKE) --no-print-directory synth-report
+
+synth-report:
+	@test -f $(SYN_FULL_SLICE_V) -a -f $(SYN_FULL_NETLIST) || \
+	  { echo "synth-report: run make synth first"; exit 1; }
 	@$(SYN_PYTHON) syn/cell_report.py \
 	  --slice-stat $(call syn_report,$(SYN_FULL_DIR)/slice,alc_full_slice,synth_stat.txt) \
 	  $(call syn_report,$(SYN_FULL_DIR)/top,alc_full,synth_stat.txt) > $(SYN_FULL_DIR)/cells.txt
