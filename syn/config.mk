@@ -27,7 +27,12 @@ ifneq ($(BLOCKS),)
 FLOW_VARIANT ?= base
 WORK_HOME    ?= .
 
-export ALC_BLOCK_NICKNAME = $(DESIGN_NICKNAME)_alc_slice
+# The flow clears inherited variables before each step, so the block
+# nickname must come from the command line to reach every step of the block.
+ALC_BLOCK_NICKNAME_REQUIRED = $(DESIGN_NICKNAME)_alc_slice
+ifneq ($(ALC_BLOCK_NICKNAME),$(ALC_BLOCK_NICKNAME_REQUIRED))
+$(error give ALC_BLOCK_NICKNAME=$(ALC_BLOCK_NICKNAME_REQUIRED) on the command line, or BLOCKS= for a flat build)
+endif
 
 ALC_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(ALC_BLOCK_NICKNAME)/$(FLOW_VARIANT)
 

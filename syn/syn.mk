@@ -123,7 +123,7 @@ synth-report:
 # The flow lays out alc_slice from syn/alc_slice/config.mk, writes its
 # abstract and places it twice in the top.
 pnr:
-	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_LAYOUT_CFG),finish)
+	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_LAYOUT_CFG),finish,ALC_BLOCK_NICKNAME=alc_layout_alc_slice)
 	$(MAKE) --no-print-directory pnr-check
 
 pnr-check:

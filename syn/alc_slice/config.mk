@@ -7,10 +7,8 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
 export DESIGN_NAME = alc_slice
 
 # Hardened under a top, the block results must sit where the top looks for
-# them, so its nickname carries the top's prefix. The name is assigned again
-# here because the flow drops inherited environment from its inner steps.
-export ALC_BLOCK_NICKNAME := $(ALC_BLOCK_NICKNAME)
-export DESIGN_NICKNAME     = $(or $(ALC_BLOCK_NICKNAME),alc_slice)
+# them, so the top build gives the nickname on the command line.
+export DESIGN_NICKNAME = $(or $(ALC_BLOCK_NICKNAME),alc_slice)
 
 # ----------------------------------------------------------------------------
 # Sources
