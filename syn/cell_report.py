@@ -20,6 +20,7 @@ COUNT_LINE = re.compile(r"^\s+(\d+|-)\s+(\S+)\s+(wires|wire bits|public wires|pu
                         r"ports|port bits|memories|memory bits|processes|cells|submodules)$")
 ITEM_LINE = re.compile(r"^\s+(\d+)\s+(\S+)\s{2,}(\S+)$")
 AREA_LINE = re.compile(r"^\s+Chip area for (top )?module '\\?(.+)': [0-9.]+$")
+UNKNOWN_AREA_LINE = re.compile(r"^\s+Area for cell type \\?(\S+) is unknown!$")
 SEQUENTIAL_LINE = re.compile(r"^\s+of which used for sequential elements: .*$")
 TREE_LINE = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
 
@@ -45,6 +46,7 @@ def parse_stat(path):
 
     modules = {}
     hierarchy_total = {}
+    unknown_area = set()
     module = None
     group = None
     state = "preamble"
@@ -66,6 +68,11 @@ def parse_stat(path):
             continue
 
         if state == "preamble" or not line.strip():
+            continue
+
+        unknown = UNKNOWN_AREA_LINE.match(line)
+        if unknown and state in ("module", "hierarchy"):
+            unknown_area.add(unknown.group(1))
             continue
 
         if state == "module":
@@ -120,6 +127,7 @@ def parse_stat(path):
     for name, record in modules.items():
         if not record["area"]:
             raise ReportError(f"{path}: module {name} has no area line")
+    hierarchy_total["unknown_area"] = unknown_area
     return modules, hierarchy_total
 
 
@@ -227,7 +235,11 @@ def check_total(design, top, hierarchy_total, path):
     listed = hierarchy_total["cells"]
     if hierarchy_total.get("top") != top:
         raise ReportError(f"{path}: design hierarchy is of {hierarchy_total.get('top')}, not {top}")
-    if not design.blackbox_cells and counted != listed:
+
+    # The report counts each black box as one cell.
+    for cell, cells in design.blackbox_cells.items():
+        listed += design.blackbox_instances(top, cell) * (cells - 1)
+    if counted != listed:
         raise ReportError(f"{path}: {top} sums to {counted} cells but the report lists {listed}")
     return counted
 
@@ -262,6 +274,11 @@ def main():
         slice_design = Design(slice_modules)
         check_total(slice_design, SLICE, slice_hierarchy, args.slice_stat)
         blackbox_cells[SLICE] = slice_design.hier(SLICE)
+
+    # Only a black box read in place of its own netlist may lack an area.
+    unknown = hierarchy_total["unknown_area"] - set(blackbox_cells)
+    if unknown:
+        raise ReportError(f"{args.stat}: cells without area: {', '.join(sorted(unknown))}")
 
     design = Design(modules, blackbox_cells)
     total = check_total(design, top, hierarchy_total, args.stat)
