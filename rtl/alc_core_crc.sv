@@ -31,6 +31,9 @@ module alc_core_crc
 );
 
   localparam int unsigned CountWidth = $clog2(RowBits + 1);
+  localparam int unsigned StepBits = 8;
+  localparam int unsigned Parts = RowBits / StepBits;
+  localparam int unsigned PartCouples = StepBits / 2;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [ALC_CRC_W-1:0] crc_t;
@@ -40,25 +43,25 @@ module alc_core_crc
   // ==========================================================================
 
   // Entry i is the register after i + 1 steps from the top bit alone, which
-  // is what a feedback with i steps left in the row adds. The table is built
-  // one entry per cycle when a job starts decoding, well before its first
-  // pass.
+  // is what a feedback with i steps left in a part of the row adds. The
+  // table is built one entry per cycle when a job starts decoding, well
+  // before its first pass.
   logic   [ALC_CRC_LEN_W-1:0] pad;
   crc_t                       poly_q;
   crc_t                       init_q;
   logic                       enabled_q;
   count_t                     table_left_q;
   crc_t                       table_next;
-  crc_t                       table_q      [RowBits];
+  crc_t                       table_q      [StepBits];
 
   assign pad = ALC_CRC_LEN_W'(ALC_CRC_W) - cfg_i.len;
 
   always_comb begin
-    if (table_left_q == count_t'(RowBits)) begin
+    if (table_left_q == count_t'(StepBits)) begin
       table_next = poly_q;
     end else begin
-      table_next = table_q[RowBits-1] << 1;
-      if (table_q[RowBits-1][ALC_CRC_W-1]) begin
+      table_next = table_q[StepBits-1] << 1;
+      if (table_q[StepBits-1][ALC_CRC_W-1]) begin
         table_next = table_next ^ poly_q;
       end
     end
@@ -74,7 +77,7 @@ module alc_core_crc
       poly_q       <= cfg_i.poly << pad;
       init_q       <= cfg_i.init << pad;
       enabled_q    <= (cfg_i.len != '0);
-      table_left_q <= count_t'(RowBits);
+      table_left_q <= count_t'(StepBits);
     end else if (table_left_q != '0) begin
       table_left_q <= table_left_q - 1'b1;
     end
@@ -82,10 +85,10 @@ module alc_core_crc
 
   always_ff @(posedge clk_i) begin
     if (table_left_q != '0) begin
-      for (int unsigned entry = 0; entry + 1 < RowBits; entry++) begin
+      for (int unsigned entry = 0; entry + 1 < StepBits; entry++) begin
         table_q[entry] <= table_q[entry+1];
       end
-      table_q[RowBits-1] <= table_next;
+      table_q[StepBits-1] <= table_next;
     end
   end
 
@@ -181,37 +184,63 @@ module alc_core_crc
   // ==========================================================================
 
   // Bit j of a row (j = 0 first) enters the register at bit 31 - j, which
-  // it reaches in step j. A row of k bits then shifts the register by k and
-  // adds table entry k - 1 - j for every set bit 31 - j, so the update is
-  // one level of selects and a 17-input exclusive-or per bit.
-  crc_t               reg_q;
-  logic               pass_q;
-  crc_t               reg_d;
-  crc_t               merged;
-  crc_t               shifted;
-  logic [RowBits-1:0] feedback;
+  // it reaches in step j. The row is taken in parts of StepBits bits, one
+  // after the other in the same cycle. A part of k bits shifts the register
+  // by k and adds table entry k - 1 - j for every set bit 31 - j, so each
+  // part is one level of selects and a (StepBits + 1)-input exclusive-or per
+  // bit. The parts past the end of a short last row are empty.
+  crc_t                   reg_q;
+  logic                   pass_q;
+  crc_t                   reg_d;
+  crc_t                   merged;
+  crc_t                   shifted;
+  logic [   StepBits-1:0] feedback;
+  logic [PartCouples-1:0] part_size [Parts];
 
+  // part sizes, one-hot in couples
   always_comb begin
-    merged = reg_q;
-    for (int unsigned bit_index = 0; bit_index < RowBits; bit_index++) begin
-      merged[ALC_CRC_W-1-bit_index] = reg_q[ALC_CRC_W-1-bit_index] ^ data_q[bit_index];
-    end
-
-    shifted  = '0;
-    feedback = '0;
-    for (int unsigned couples = 1; couples <= ROW_COUPLES; couples++) begin
-      if (data_size_q[couples-1]) begin
-        shifted = shifted | (merged << (2 * couples));
-        for (int unsigned entry = 0; entry < 2 * couples; entry++) begin
-          feedback[entry] = feedback[entry] | merged[ALC_CRC_W-2*couples+entry];
+    for (int unsigned part = 0; part < Parts; part++) begin
+      part_size[part] = '0;
+      for (int unsigned couples = 1; couples <= ROW_COUPLES; couples++) begin
+        if (couples > part * PartCouples) begin
+          if (couples - part * PartCouples >= PartCouples) begin
+            part_size[part][PartCouples-1] |= data_size_q[couples-1];
+          end else begin
+            part_size[part][couples-part*PartCouples-1] |= data_size_q[couples-1];
+          end
         end
       end
     end
+  end
 
-    reg_d = shifted;
-    for (int unsigned entry = 0; entry < RowBits; entry++) begin
-      if (feedback[entry]) begin
-        reg_d = reg_d ^ table_q[entry];
+  always_comb begin
+    reg_d = reg_q;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      merged = reg_d;
+      for (int unsigned bit_index = 0; bit_index < StepBits; bit_index++) begin
+        merged[ALC_CRC_W-1-bit_index] =
+            merged[ALC_CRC_W-1-bit_index] ^ data_q[part*StepBits+bit_index];
+      end
+
+      shifted  = '0;
+      feedback = '0;
+      if ((part > 0) && (part_size[part] == '0)) begin
+        shifted = merged;
+      end
+      for (int unsigned couples = 1; couples <= PartCouples; couples++) begin
+        if (part_size[part][couples-1]) begin
+          shifted = shifted | (merged << (2 * couples));
+          for (int unsigned entry = 0; entry < 2 * couples; entry++) begin
+            feedback[entry] = feedback[entry] | merged[ALC_CRC_W-2*couples+entry];
+          end
+        end
+      end
+
+      reg_d = shifted;
+      for (int unsigned entry = 0; entry < StepBits; entry++) begin
+        if (feedback[entry]) begin
+          reg_d = reg_d ^ table_q[entry];
+        end
       end
     end
   end
@@ -243,6 +272,7 @@ module alc_core_crc
   // ==========================================================================
 
   `ALC_ASSERT(a_crc_row_width, RowBits <= ALC_CRC_W)
+  `ALC_ASSERT(a_crc_row_parts, RowBits % StepBits == 0)
   `ALC_ASSERT_IMPLY(a_crc_pass_idle, start_i, !busy_o)
   `ALC_ASSERT_IMPLY(a_crc_pass_length, start_i, n_i != '0)
   `ALC_ASSERT_IMPLY(a_crc_table_ready, start_i, table_left_q == '0)
