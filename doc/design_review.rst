@@ -121,3 +121,33 @@ The second review's cases are listed below.
      - moderate
      - No change. The accuracy probe meets the target with zero boundaries, so the fallback is not built and two banks stay.
      - make accuracy-probe
+
+4. Review of the area and timing changes
+========================================
+
+The changes made to meet the cell budgets and the clock were reviewed in the
+same way: the decoder core CRC pass and decision RAMs, the SISO branch
+tables and acquisition start, the output beat path, the descriptor store and
+ABORT_DONE rule of the job queue, and the AXI4 manager's read buffer and
+write parking. The findings are listed below.
+
+.. list-table:: Area and timing change findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - With five read clients, two clients each issue 16 bursts of 16 beats and hold rd_ready_o low. All 32 reorder slots are then reserved and the other clients fall from 1.0 to 0.08 beats per clock, although the unit description said a stalled client stalls only itself.
+     - minor
+     - The unit description now states that one stalled client holds at most half of the buffer and that two or more can stall the rest. alc_derm and alc_jobq keep at most four bursts in flight, so the block's own clients never reach it.
+     - tb_dma stall covers one stalled client only; the two-client case has no test and is listed in the known issues
+   * - R3-2
+     - CRC early stop at N = 2,036, W = 32, Lp = 32: later half-iterations take 2,303 cycles against 2,085 without early stop, so the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5. The SISO stops backward issue for the whole hold instead of only the first write.
+     - minor
+     - No change yet. The hold stays within ceil(N/8) - W, which test-core checks. CRC mode is outside the throughput and latency points. Listed in the known issues.
+     - make test-core, test crc (budget lines)
+

@@ -66,11 +66,14 @@ the AXI ID. Each client has one read port and one write port.
      - data, last beat of the burst, error (response other than OKAY)
 
 Beats return to a client in its own request order. A single client that
-keeps rd_ready_o high receives one beat per clock. A client that holds
-rd_ready_o low stalls only itself. Each client may have at most 16 read
-bursts in flight (parameter CLIENT_SLOTS of alc_dma). The reorder buffer
-holds MAX_READS + CLIENT_SLOTS bursts (32), so a stalled client holds at
-most half of it and the other clients keep all 16 outstanding reads.
+keeps rd_ready_o high receives one beat per clock. Each client may have at
+most 16 read bursts in flight (parameter CLIENT_SLOTS of alc_dma). The
+reorder buffer holds MAX_READS + CLIENT_SLOTS bursts (32), so one client that
+holds rd_ready_o low holds at most half of it and the other clients keep all
+16 outstanding reads. Two or more stalled clients can hold every slot and
+stall the other clients until one of them takes data again. The block's own
+clients never do so, because alc_derm and alc_jobq each keep at most four
+bursts in flight and take their data as it arrives.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
