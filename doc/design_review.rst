@@ -55,7 +55,7 @@ The findings of the first review are listed below.
      - The watchdog fired on legitimate back-pressure (full completion ring, waiting for the decoder).
      - serious
      - The watchdog counts from dispatch to record hand-over and pauses while READY and while the record waits for ring space.
-     - test-top watchdog (TIMEOUT under a short limit); pause states are asserted in alc_slice but no directed test holds a job in them
+     - test-top watchdog (TIMEOUT under a short limit) and watchdog_pause (jobs held in READY and with the completion ring full past the limit, all completing OK)
    * - DR-7
      - The latency budget assumed the re-encoder off and missed the target with it on (11,934 cycles).
      - serious
@@ -110,7 +110,7 @@ The second review's cases are listed below.
      - With the completion ring full, a job waiting for its core's re-encoder and output unit (held by the other half's finished job) kept counting its watchdog and was aborted.
      - serious
      - The watchdog also pauses while the job waits for the re-encoder and output unit held by the other half.
-     - rule asserted in alc_slice; no directed test yet, listed as a known issue
+     - test-top watchdog_pause: every core holds a decoded job without output for 16,600 cycles against a limit of 14,336 with the completion ring full, and every job completes OK
    * - R2-4
      - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
      - serious
