@@ -232,7 +232,7 @@ and every other field is zero. The tag is present on all three.
      - meaning
    * - load_valid_o, load_ready_i, load_ctx_o
      - out, in, out
-     - a half entered LOADING; derm takes its context
+     - a half entered LOADING. The context is held from the handshake until load_done_i, and alc_derm reads the job fields from it without a copy.
    * - load_we_i, load_addr_i (alc_index_t)
      - in
      - write couple k of the LOADING half

@@ -52,6 +52,7 @@ module alc_derm
   localparam int unsigned MagW = 8;
   localparam logic [MagW-1:0] LimitDividend = 8'd251;
   localparam int unsigned BeatCountW = 11;
+  localparam int unsigned BeatAddrW = ALC_ADDR_W - 4;
   localparam int unsigned ChunkBeatsW = 5;
   localparam int unsigned PassValuesW = 9;
   localparam int unsigned MaxOutstand = 4;
@@ -96,12 +97,12 @@ module alc_derm
   // ==========================================================================
 
   state_e                                             state_q;
-  logic        [     ALC_COUNT_W-1:0]                 n_q;
-  logic        [                 3:0]                 width_q;
-  logic        [                 5:0]                 scale_q;
-  logic        [                 2:0]                 replicas_q;
-  logic        [ALC_MAX_REPLICAS-1:0][ALC_ADDR_W-1:0] addr_q;
-  alc_mask_t                                          mask_q;
+  logic        [     ALC_COUNT_W-1:0]                 n_couples;
+  logic        [                 3:0]                 llr_width;
+  logic        [                 5:0]                 lsb_scale;
+  logic        [                 2:0]                 replicas;
+  logic        [ALC_MAX_REPLICAS-1:0][ALC_ADDR_W-1:0] llr_addr;
+  alc_mask_t                                          mask;
 
   logic        [                 3:0]                 step_q;
   logic        [            RemW-1:0]                 rem_q;
@@ -141,6 +142,19 @@ module alc_derm
   endfunction
 
   // ==========================================================================
+  // Job fields
+  // ==========================================================================
+
+  // The job fields are read straight from the load context, which alc_core
+  // holds from the load handshake until load_done_o. They are not copied.
+  assign n_couples = load_ctx_i.n_couples;
+  assign llr_width = load_ctx_i.llr_width;
+  assign lsb_scale = load_ctx_i.lsb_scale;
+  assign replicas  = load_ctx_i.replicas;
+  assign llr_addr  = load_ctx_i.llr_addr;
+  assign mask      = load_ctx_i.mask;
+
+  // ==========================================================================
   // Stream length
   // ==========================================================================
 
@@ -154,26 +168,20 @@ module alc_derm
   logic [BitCountW-1:0] bits_step;
 
   // One restoring divider serves N / period and 251 / scale.
-  assign divisor = (state_q == ST_LIMIT) ? RemW'(scale_q) : RemW'(mask_q.period);
+  assign divisor = (state_q == ST_LIMIT) ? RemW'(lsb_scale) : RemW'(mask.period);
   assign rem_shift = {
-    rem_q[RemW-2:0], (state_q == ST_LIMIT) ? LimitDividend[step_q[2:0]] : n_q[step_q]
+    rem_q[RemW-2:0], (state_q == ST_LIMIT) ? LimitDividend[step_q[2:0]] : n_couples[step_q]
   };
   assign rem_fits = (rem_shift >= divisor);
-  assign transmit = pattern_at(mask_q.pattern, phase_q);
+  assign transmit = pattern_at(mask.pattern, phase_q);
   assign need = popcount6(transmit);
   assign values_step = {values_q[ValueW-2:0], 1'b0} + (quot_q[step_q] ? ValueW'(per_period_q) : '0);
   assign bits_step = {bits_q[BitCountW-2:0], 1'b0} +
-                     (width_q[step_q[1:0]] ? BitCountW'(values_q) : '0);
+                     (llr_width[step_q[1:0]] ? BitCountW'(values_q) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
-      n_q           <= '0;
-      width_q       <= '0;
-      scale_q       <= '0;
-      replicas_q    <= '0;
-      addr_q        <= '0;
-      mask_q        <= '0;
       step_q        <= '0;
       rem_q         <= '0;
       quot_q        <= '0;
@@ -188,12 +196,6 @@ module alc_derm
       unique case (state_q)
         ST_IDLE: begin
           if (load_valid_i) begin
-            n_q <= load_ctx_i.n_couples;
-            width_q <= load_ctx_i.llr_width;
-            scale_q <= load_ctx_i.lsb_scale;
-            replicas_q <= load_ctx_i.replicas;
-            addr_q <= load_ctx_i.llr_addr;
-            mask_q <= load_ctx_i.mask;
             step_q <= 4'(ALC_COUNT_W - 1);
             rem_q <= '0;
             quot_q <= '0;
@@ -221,7 +223,7 @@ module alc_derm
           if (RemW'(phase_q) < rem_q) begin
             prefix_q <= prefix_q + PerPeriodW'(need);
           end
-          if (phase_q == PhaseW'(mask_q.period - 1'b1)) begin
+          if (phase_q == PhaseW'(mask.period - 1'b1)) begin
             values_q <= '0;
             step_q   <= 4'(ALC_COUNT_W - 1);
             state_q  <= ST_MUL;
@@ -302,7 +304,7 @@ module alc_derm
   logic       [ChunkBeatsW-1:0] rq_size_q;
   logic       [            1:0] rq_replica_q;
   logic       [ChunkBeatsW-1:0] rq_offset_q;
-  logic       [ ALC_ADDR_W-1:0] rq_addr_q;
+  logic       [  BeatAddrW-1:0] rq_beat_addr_q;
   alc_len_t                     rq_len_q;
   logic       [  OutstandW-1:0] outstanding_q;
   logic                         run_start;
@@ -317,23 +319,24 @@ module alc_derm
   logic       [ BeatCountW-1:0] beats_after;
   logic                         next_same_q;
   logic                         next_replica_q;
-  logic       [ ALC_ADDR_W-1:0] chunk_base;
+  logic       [  BeatAddrW-1:0] chunk_base;
   logic       [ BeatCountW-1:0] chunk_offset;
-  logic       [ ALC_ADDR_W-1:0] chunk_addr;
+  logic       [  BeatAddrW-1:0] chunk_addr;
 
   assign run_start   = (state_q == ST_START);
   assign req_fire    = rd_req_valid_o && rd_req_ready_i;
   assign burst_end   = rd_valid_i && rd_ready_o && rd_beat_i.last;
-  assign page_left   = PageBeatW'(PageBeats) - PageBeatW'(rq_addr_q[11:4]);
+  assign page_left   = PageBeatW'(PageBeats) - PageBeatW'(rq_beat_addr_q[7:0]);
   assign chunk_left  = rq_size_q - rq_offset_q;
   assign next_offset = rq_offset_q + burst_beats;
   assign beats_after = beats_q - next_chunk_q;
 
   // start of the next pass, the same chunk of the next replica or the next
   // chunk of replica 0
-  assign chunk_base   = next_replica_q ? addr_q[rq_replica_q+1'b1] : addr_q[0];
+  assign chunk_base   = next_replica_q ? llr_addr[rq_replica_q+1'b1][ALC_ADDR_W-1:4] :
+                                         llr_addr[0][ALC_ADDR_W-1:4];
   assign chunk_offset = next_replica_q ? rq_chunk_q : next_chunk_q;
-  assign chunk_addr   = chunk_base + ALC_ADDR_W'({chunk_offset, 4'h0});
+  assign chunk_addr   = chunk_base + BeatAddrW'(chunk_offset);
 
   always_comb begin
     burst_beats = ChunkBeatsW'(ALC_MAX_BEATS);
@@ -352,7 +355,7 @@ module alc_derm
       rq_size_q      <= '0;
       rq_replica_q   <= '0;
       rq_offset_q    <= '0;
-      rq_addr_q      <= '0;
+      rq_beat_addr_q <= '0;
       rq_len_q       <= '0;
       next_offset_q  <= '0;
       next_chunk_q   <= '0;
@@ -364,7 +367,7 @@ module alc_derm
       rq_size_q <= (beats_q < BeatCountW'(chunk_beats_q)) ? ChunkBeatsW'(beats_q) : chunk_beats_q;
       rq_replica_q <= '0;
       rq_offset_q <= '0;
-      rq_addr_q <= addr_q[0];
+      rq_beat_addr_q <= llr_addr[0][ALC_ADDR_W-1:4];
     end else begin
       unique case (rq_state_q)
         RQ_CALC: begin
@@ -375,7 +378,7 @@ module alc_derm
             next_offset_q  <= next_offset;
             next_chunk_q   <= rq_chunk_q + BeatCountW'(rq_size_q);
             next_same_q    <= (next_offset != rq_size_q);
-            next_replica_q <= (3'(rq_replica_q) + 3'd1 != replicas_q);
+            next_replica_q <= (3'(rq_replica_q) + 3'd1 != replicas);
             rq_state_q     <= RQ_SEND;
           end
         end
@@ -385,16 +388,16 @@ module alc_derm
             rq_state_q <= RQ_CALC;
             if (next_same_q) begin
               rq_offset_q <= next_offset_q;
-              rq_addr_q   <= rq_addr_q + ALC_ADDR_W'({5'(rq_len_q) + 5'd1, 4'h0});
+              rq_beat_addr_q <= rq_beat_addr_q + BeatAddrW'(5'(rq_len_q) + 5'd1);
             end else if (next_replica_q) begin
               rq_offset_q  <= '0;
               rq_replica_q <= rq_replica_q + 1'b1;
-              rq_addr_q    <= chunk_addr;
+              rq_beat_addr_q <= chunk_addr;
             end else begin
               rq_offset_q <= '0;
               rq_replica_q <= '0;
               rq_chunk_q <= next_chunk_q;
-              rq_addr_q <= chunk_addr;
+              rq_beat_addr_q <= chunk_addr;
               rq_size_q    <= (beats_after < BeatCountW'(chunk_beats_q)) ?
                               ChunkBeatsW'(beats_after) : chunk_beats_q;
               if (next_chunk_q == beats_q) begin
@@ -411,7 +414,7 @@ module alc_derm
   end
 
   assign rd_req_valid_o = (rq_state_q == RQ_SEND);
-  assign rd_req_o.addr  = rq_addr_q;
+  assign rd_req_o.addr  = {rq_beat_addr_q, 4'h0};
   assign rd_req_o.len   = rq_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,9 +458,9 @@ module alc_derm
   logic [ BeatCountW-1:0]                 beats_left_next;
   logic                                   fifo_pop;
 
-  assign row_bits = BufCountW'(width_q) * BufCountW'(Lanes);
+  assign row_bits = BufCountW'(llr_width) * BufCountW'(Lanes);
   assign pass_first = (pass_replica_q == '0);
-  assign pass_final = (3'(pass_replica_q) + 3'd1 == replicas_q);
+  assign pass_final = (3'(pass_replica_q) + 3'd1 == replicas);
   assign last_row = (pass_values_q <= PassValuesW'(Lanes));
 
   assign extract = (state_q == ST_RUN) && !halt && pass_valid_q && !pass_gap_q &&
@@ -488,7 +491,7 @@ module alc_derm
   // value v of a row sits at bits v * width
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      unique case (width_q)
+      unique case (llr_width)
         4'd4:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*4+:4]));
         4'd5:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*5+:5]));
         4'd6:    row_values[lane] = MaxWidth'($signed(row_bits_window[lane*6+:6]));
@@ -651,9 +654,9 @@ module alc_derm
         logic [SumWidth-1:0] magnitude;
         magnitude = s1_sum_q[lane][SumWidth-1] ? -s1_sum_q[lane] : s1_sum_q[lane];
         s2_negative_q[lane] <= s1_sum_q[lane][SumWidth-1];
-        s2_large_q[lane] <= ((magnitude[SumWidth-1:MagW] != '0) && (scale_q != '0)) ||
+        s2_large_q[lane] <= ((magnitude[SumWidth-1:MagW] != '0) && (lsb_scale != '0)) ||
                             (magnitude[MagW-1:0] > limit_q);
-        s2_prod_q[lane] <= MagW'(magnitude[MagW-1:0] * MagW'(scale_q));
+        s2_prod_q[lane] <= MagW'(magnitude[MagW-1:0] * MagW'(lsb_scale));
       end
     end
   end
@@ -780,8 +783,8 @@ module alc_derm
       end
       if (emit) begin
         couple_q <= couple_q + 1'b1;
-        phase_q  <= (phase_q == PhaseW'(mask_q.period - 1'b1)) ? '0 : phase_q + 1'b1;
-        if (couple_q == n_q - 1'b1) begin
+        phase_q  <= (phase_q == PhaseW'(mask.period - 1'b1)) ? '0 : phase_q + 1'b1;
+        if (couple_q == n_couples - 1'b1) begin
           couples_done_q <= 1'b1;
         end
       end
@@ -864,9 +867,15 @@ module alc_derm
 
   `ALC_ASSERT_HANDSHAKE(a_derm_rd_req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ALC_ASSERT_HANDSHAKE(a_derm_load_hold, load_valid_i, load_ready_o, load_ctx_i)
+  `ALC_ASSERT_IMPLY(a_derm_ctx_stable, (state_q != ST_IDLE) && (state_q != ST_DONE),
+                    $stable(load_ctx_i))
   `ALC_ASSERT_IMPLY(a_derm_no_4k_cross, rd_req_valid_o,
                     {1'b0, rd_req_o.addr[11:4]} + 9'(rd_req_o.len) < 9'(PageBeats))
-  `ALC_ASSERT_IMPLY(a_derm_aligned, rd_req_valid_o, rd_req_o.addr[3:0] == '0)
+  `ALC_ASSERT_IMPLY(a_derm_aligned, run_start,
+                    (llr_addr[0][3:0] == '0) &&
+                    ((replicas < 3'd2) || (llr_addr[1][3:0] == '0)) &&
+                    ((replicas < 3'd3) || (llr_addr[2][3:0] == '0)) &&
+                    ((replicas < 3'd4) || (llr_addr[3][3:0] == '0)))
   `ALC_ASSERT(a_derm_outstanding, outstanding_q <= OutstandW'(MaxOutstand))
   `ALC_ASSERT_IMPLY(a_derm_unexpected_beat, rd_valid_i, outstanding_q != '0)
   `ALC_ASSERT(a_derm_credit, credit_q <= CreditW'(RowFifoDepth))
@@ -875,7 +884,7 @@ module alc_derm
   `ALC_ASSERT_IMPLY(a_derm_ring_aligned, beat_take,
                     RingPtrW'(ring_ptr_q + RingPtrW'(buf_count_q)) == {slot_write_q, 7'd0})
   `ALC_ASSERT(a_derm_window, window_count_q <= WindowCountW'(WindowSize))
-  `ALC_ASSERT_IMPLY(a_derm_addr_range, load_we_o, ALC_COUNT_W'(load_addr_o) < n_q)
+  `ALC_ASSERT_IMPLY(a_derm_addr_range, load_we_o, ALC_COUNT_W'(load_addr_o) < n_couples)
   `ALC_ASSERT_IMPLY(a_derm_beat_pass, beat_take, pass_beats_q != '0)
   `ALC_ASSERT_NEXT(a_derm_abort_no_req, abort_q && !rd_req_valid_o, !rd_req_valid_o)
   `ALC_ASSERT_IMPLY(a_derm_abort_no_write, abort_q, !emit)
