@@ -630,34 +630,32 @@ module alc_derm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_valid_q     <= 1'b0;
-      x_first_q     <= 1'b0;
-      x_final_q     <= 1'b0;
-      x_row_q       <= '0;
-      x_values_q    <= '0;
-      s1_valid_q    <= 1'b0;
-      s1_sum_q      <= '0;
-      s2_valid_q    <= 1'b0;
-      s2_negative_q <= '0;
-      s2_large_q    <= '0;
-      s2_prod_q     <= '0;
+      x_valid_q  <= 1'b0;
+      x_first_q  <= 1'b0;
+      x_final_q  <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else begin
       x_valid_q  <= extract;
       x_first_q  <= pass_first;
       x_final_q  <= pass_final;
-      x_row_q    <= pass_row_q;
-      x_values_q <= row_values;
       s1_valid_q <= x_valid_q && x_final_q;
-      s1_sum_q   <= x_sum;
       s2_valid_q <= s1_valid_q;
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        logic [SumWidth-1:0] magnitude;
-        magnitude = s1_sum_q[lane][SumWidth-1] ? -s1_sum_q[lane] : s1_sum_q[lane];
-        s2_negative_q[lane] <= s1_sum_q[lane][SumWidth-1];
-        s2_large_q[lane] <= ((magnitude[SumWidth-1:MagW] != '0) && (lsb_scale != '0)) ||
-                            (magnitude[MagW-1:0] > limit_q);
-        s2_prod_q[lane] <= MagW'(magnitude[MagW-1:0] * MagW'(lsb_scale));
-      end
+    end
+  end
+
+  // row data, qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    x_row_q    <= pass_row_q;
+    x_values_q <= row_values;
+    s1_sum_q   <= x_sum;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [SumWidth-1:0] magnitude;
+      magnitude = s1_sum_q[lane][SumWidth-1] ? -s1_sum_q[lane] : s1_sum_q[lane];
+      s2_negative_q[lane] <= s1_sum_q[lane][SumWidth-1];
+      s2_large_q[lane] <= ((magnitude[SumWidth-1:MagW] != '0) && (lsb_scale != '0)) ||
+                          (magnitude[MagW-1:0] > limit_q);
+      s2_prod_q[lane] <= MagW'(magnitude[MagW-1:0] * MagW'(lsb_scale));
     end
   end
 
@@ -793,21 +791,21 @@ module alc_derm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      we_q       <= 1'b0;
-      addr_out_q <= '0;
-      sys_q      <= '0;
-      par2_q     <= '0;
+      we_q <= 1'b0;
     end else begin
       we_q <= emit;
-      if (emit) begin
-        addr_out_q <= ALC_INDEX_W'(couple_q);
-        sys_q.a    <= couple_values[ALC_STREAM_A];
-        sys_q.b    <= couple_values[ALC_STREAM_B];
-        sys_q.y1   <= couple_values[ALC_STREAM_Y1];
-        sys_q.w1   <= couple_values[ALC_STREAM_W1];
-        par2_q.y2  <= couple_values[ALC_STREAM_Y2];
-        par2_q.w2  <= couple_values[ALC_STREAM_W2];
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      addr_out_q <= ALC_INDEX_W'(couple_q);
+      sys_q.a    <= couple_values[ALC_STREAM_A];
+      sys_q.b    <= couple_values[ALC_STREAM_B];
+      sys_q.y1   <= couple_values[ALC_STREAM_Y1];
+      sys_q.w1   <= couple_values[ALC_STREAM_W1];
+      par2_q.y2  <= couple_values[ALC_STREAM_Y2];
+      par2_q.w2  <= couple_values[ALC_STREAM_W2];
     end
   end
 
