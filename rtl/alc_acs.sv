@@ -92,24 +92,58 @@ module alc_acs
     return {s[1] ^ bit_b, s[0] ^ bit_b, bit_x};
   endfunction
 
-  // The 16 distinct branch metrics (input z, parity index p) are formed once,
-  // and every candidate picks its own through the per-job trellis table.
-  logic                                                    stage2_valid_q;
-  logic [     NumInputs-1:0][ALC_APR_W-1:0]                prior;
-  logic [     NumInputs-1:0][NumInputs-1:0][ALC_APR_W-1:0] distinct;
-  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_d;
-  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_q;
+  // The two transitions that leave a source state with the same input B
+  // differ in A whatever the taps. Each such pair picks one of the four
+  // branch metrics with A = 0 and one with A = 1, and a per-job swap hands
+  // them to the transitions with t = 0 and t = 1. This keeps every pick at
+  // 4:1 and also covers codes whose feedback skips s3.
+  logic                                                                   stage2_valid_q;
+  logic [     NumInputs-1:0][ALC_APR_W-1:0]                               prior;
+  logic [     NumInputs-1:0][NumInputs-1:0][ALC_APR_W-1:0]                distinct;
+  logic [ALC_NUM_STATES-1:0][          1:0][          1:0][ALC_APR_W-1:0] leave;
+  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0]                gamma_d;
+  logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0]                gamma_q;
+
+  // per-job pair control
+  logic [ALC_NUM_STATES-1:0][          1:0]                               swap;
+  logic [ALC_NUM_STATES-1:0][          1:0][          1:0][          1:0] pick;
 
   always_comb begin
-    alc_branch_t            branch;
-    logic [ALC_STATE_W-1:0] source;
-    logic                   bit_b;
-    logic                   bit_t;
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        swap[s][b] = trellis_i[s][b][0].a;
+        for (int a = 0; a < 2; a++) begin
+          pick[s][b][a] = (swap[s][b] ^ 1'(a)) ?
+              {trellis_i[s][b][1].y, trellis_i[s][b][1].w} :
+              {trellis_i[s][b][0].y, trellis_i[s][b][0].w};
+        end
+      end
+    end
+  end
+
+  // distinct metrics and pair selects
+  always_comb begin
+    logic [            1:0][ALC_APR_W-1:0] half;
+    logic [            1:0]                select_p;
+    logic [ALC_STATE_W-1:0]                source;
+    logic                                  bit_b;
+    logic                                  bit_t;
 
     for (int z = 0; z < NumInputs; z++) begin
       prior[z] = apr_t'(apr_q[z]) + apr_t'(sys_t'(sys_q[z]));
       for (int p = 0; p < NumInputs; p++) begin
         distinct[z][p] = apr_t'(prior[z]) + apr_t'(par_t'(par_q[p]));
+      end
+    end
+
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int a = 0; a < 2; a++) begin
+          select_p = pick[s][b][a];
+          half[0] = select_p[0] ? distinct[2*a+b][1] : distinct[2*a+b][0];
+          half[1] = select_p[0] ? distinct[2*a+b][3] : distinct[2*a+b][2];
+          leave[s][b][a] = select_p[1] ? half[1] : half[0];
+        end
       end
     end
 
@@ -123,8 +157,8 @@ module alc_acs
           source = neighbour(ALC_STATE_W'(s), 2'(c));
           bit_t  = s[2];
         end
-        branch        = trellis_i[source][bit_b][bit_t];
-        gamma_d[s][c] = distinct[{branch.a, bit_b}][{branch.y, branch.w}];
+        gamma_d[s][c] = (swap[source][bit_b] ^ bit_t) ? leave[source][bit_b][1] :
+            leave[source][bit_b][0];
       end
     end
   end
