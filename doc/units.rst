@@ -395,8 +395,12 @@ At hi_start_i alc_siso registers the branch table of the job's taps
 input B and the first bit of the next state, it holds the input A and the
 parity bits Y and W. The three alc_acs and alc_ext select their branch terms
 through this table and do not read the taps. Each alc_acs forms the 16
-distinct branch metrics of a step once and selects one per transition, and
-the backward instance passes its couple and parity terms on to alc_ext.
+distinct branch metrics of a step once. The two transitions that leave a
+state with the same input B always differ in A, for any feedback taps, so
+each such pair selects one metric out of four with A = 0 and one out of four
+with A = 1. The A of the ``t = 0`` entry decides which of the two goes to
+``t = 0``. The backward instance passes its couple and parity terms on to
+alc_ext.
 
 The backward acquisition reads its positions ``(Lp - 1 - m) mod N`` from a
 64-entry head buffer, which the forward prologue and the main pass both
