@@ -65,12 +65,12 @@ module alc_acs
     end
   end
 
+  // The data registers of both stages load every cycle to save an enable
+  // mux per flop. Every reader qualifies them with the valid beside them.
   always_ff @(posedge clk_i) begin
-    if (step_valid_i) begin
-      apr_q <= alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
-      sys_q <= alc_sys_terms(step_i.a, step_i.b);
-      par_q <= par_d;
-    end
+    apr_q <= alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
+    sys_q <= alc_sys_terms(step_i.a, step_i.b);
+    par_q <= par_d;
   end
 
   // ==========================================================================
@@ -172,9 +172,7 @@ module alc_acs
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage1_valid_q) begin
-      gamma_q <= gamma_d;
-    end
+    gamma_q <= gamma_d;
   end
 
   // The backward recursion hands its couple and parity terms to alc_ext,
@@ -184,10 +182,8 @@ module alc_acs
     logic [NumInputs-1:0][ ParWidth-1:0] par2_q;
 
     always_ff @(posedge clk_i) begin
-      if (stage1_valid_q) begin
-        prior_q <= prior;
-        par2_q  <= par_q;
-      end
+      prior_q <= prior;
+      par2_q  <= par_q;
     end
 
     assign prior_o = prior_q;

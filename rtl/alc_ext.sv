@@ -53,7 +53,9 @@ module alc_ext
   // ==========================================================================
 
   // The couple and parity terms of the step are taken from the backward
-  // recursion, which holds them in the cycle of valid_i.
+  // recursion, which holds them in the cycle of valid_i. The stage registers
+  // load every cycle to save an enable mux per flop, and only the stage that
+  // valid_q marks is meaningful.
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] alpha_rel_q;
   logic           [ALC_NUM_STATES-1:0][ALC_METRIC_W-1:0] beta_rel_q;
   logic           [     NumInputs-1:0][   ALC_APR_W-1:0] prior1_q;
@@ -61,15 +63,13 @@ module alc_ext
   alc_step_meta_t                                        meta1_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      for (int s = 0; s < ALC_NUM_STATES; s++) begin
-        alpha_rel_q[s] <= alpha_i[s] - alpha_i[0];
-        beta_rel_q[s]  <= beta_i[s] - beta_i[0];
-      end
-      prior1_q <= prior_i;
-      par_q    <= par_i;
-      meta1_q  <= meta_i;
+    for (int s = 0; s < ALC_NUM_STATES; s++) begin
+      alpha_rel_q[s] <= alpha_i[s] - alpha_i[0];
+      beta_rel_q[s]  <= beta_i[s] - beta_i[0];
     end
+    prior1_q <= prior_i;
+    par_q    <= par_i;
+    meta1_q  <= meta_i;
   end
 
   // ==========================================================================
@@ -113,11 +113,9 @@ module alc_ext
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      couple_q <= couple_d;
-      prior_q  <= prior1_q;
-      meta2_q  <= meta1_q;
-    end
+    couple_q <= couple_d;
+    prior_q  <= prior1_q;
+    meta2_q  <= meta1_q;
   end
 
   // ==========================================================================
@@ -149,11 +147,9 @@ module alc_ext
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      best_q   <= best_d;
-      prior3_q <= prior_q;
-      meta3_q  <= meta2_q;
-    end
+    best_q   <= best_d;
+    prior3_q <= prior_q;
+    meta3_q  <= meta2_q;
   end
 
   // ==========================================================================
@@ -165,15 +161,13 @@ module alc_ext
   alc_step_meta_t                                    meta4_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      for (int z = 1; z < NumInputs; z++) begin
-        raw_q[z] <= cmetric_t'(best_q[0]) - cmetric_t'(best_q[z]);
-      end
-      for (int z = 0; z < NumInputs; z++) begin
-        post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(apr_t'(prior3_q[z]));
-      end
-      meta4_q <= meta3_q;
+    for (int z = 1; z < NumInputs; z++) begin
+      raw_q[z] <= cmetric_t'(best_q[0]) - cmetric_t'(best_q[z]);
     end
+    for (int z = 0; z < NumInputs; z++) begin
+      post_q[z] <= cmetric_t'(best_q[z]) + cmetric_t'(apr_t'(prior3_q[z]));
+    end
+    meta4_q <= meta3_q;
   end
 
   // ==========================================================================
@@ -211,11 +205,9 @@ module alc_ext
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      scaled_q    <= scaled_d;
-      decision5_q <= decision_d;
-      meta5_q     <= meta4_q;
-    end
+    scaled_q    <= scaled_d;
+    decision5_q <= decision_d;
+    meta5_q     <= meta4_q;
   end
 
   // ==========================================================================
@@ -242,13 +234,11 @@ module alc_ext
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      out_q.meta     <= meta5_q;
-      out_q.la       <= llr_d[1];
-      out_q.lb       <= llr_d[2];
-      out_q.lc       <= llr_d[3];
-      out_q.decision <= decision5_q;
-    end
+    out_q.meta     <= meta5_q;
+    out_q.la       <= llr_d[1];
+    out_q.lb       <= llr_d[2];
+    out_q.lc       <= llr_d[3];
+    out_q.decision <= decision5_q;
   end
 
   assign valid_o = valid_q[Stages-1];
