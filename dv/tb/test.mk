@@ -8,9 +8,11 @@ TB_LIST     := dv/tb/tests.list
 TB_RTL      := $(if $(wildcard rtl/alc.f),-f rtl/alc.f,\
                rtl/alc_pkg.sv $(filter-out rtl/alc_pkg.sv,$(wildcard rtl/*.sv)))
 TB_SV       := dv/model/alc_dpi_pkg.sv dv/tb/tb_clk_if.sv dv/tb/tb_axil_if.sv \
-               dv/tb/tb_axi_if.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv dv/tb/tb_top.sv
+               dv/tb/tb_axi_if.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv dv/tb/tb_top.sv \
+               dv/coverage/alc_cov.sv
 TB_C        := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c
-TB_DEPS     := $(TB_SV) $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h rtl/*.sv rtl/*.svh rtl/*.f)
+TB_DEPS     := $(TB_SV) $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h rtl/*.sv rtl/*.svh rtl/*.f) \
+               dv/tb/test.mk
 
 # Lint belongs to the lint target, so warnings do not stop a test build. Low
 # C++ optimization halves the build time, and the runs stay short.
@@ -19,14 +21,22 @@ TB_VFLAGS   := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
                --top-module tb_top -CFLAGS "-I$(CURDIR)/dv/model" \
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# build name, cores, couples
-TB_BUILDS   := c2:2:1024 c4:4:512 c16:16:2048
+# The test builds carry the coverage counters, so make coverage merges the
+# data of these runs instead of building and running them again. The 16-core
+# build counts the cover groups only, because its line points repeat those
+# of the 2 and 4-core builds.
+TB_COV_line := --coverage-line --coverage-user
+TB_COV_user := --coverage-user
+
+# build name, cores, couples, coverage
+TB_BUILDS   := c2:2:1024:line c4:4:512:line c16:16:2048:user
 
 define TB_BUILD_RULE
 $(TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top: $(TB_DEPS)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(TB_VFLAGS) -GNUM_CORES=$(word 2,$(subst :, ,$(1))) \
-	  -GMAX_COUPLES=$(word 3,$(subst :, ,$(1))) $(TB_RTL) $(TB_SV) $(TB_C) \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_COV_$(word 4,$(subst :, ,$(1)))) \
+	  -GNUM_CORES=$(word 2,$(subst :, ,$(1))) -GMAX_COUPLES=$(word 3,$(subst :, ,$(1))) \
+	  $(TB_RTL) $(TB_SV) $(TB_C) \
 	  --Mdir $$(@D) -o Vtb_top > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
 endef
 $(foreach b,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(b))))
@@ -37,9 +47,10 @@ define TB_RUN
 	while read -r name build seed cycles target; do \
 	  case "$$name" in ''|\#*) continue;; esac; \
 	  [ "$$target" = "$(1)" ] || continue; \
-	  log=$(TB_DIR)/$$build/$$name.log; \
+	  log=$(TB_DIR)/$$build/$$name.log; rm -f $(TB_DIR)/$$build/$$name.dat; \
 	  $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(TB_DIR)/$$build/$$name.dat \
+	    > $$log 2>&1; rc=$$?; \
 	  grep -h "PERF" $$log || true; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
 	  else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; fail=1; fi; \
