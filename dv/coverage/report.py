@@ -11,6 +11,7 @@ import sys
 
 
 spans = {}
+bins = {}
 
 
 def read_points(path):
@@ -20,8 +21,16 @@ def read_points(path):
             if not text.startswith("C '"):
                 continue
             key, count = text[3:].rstrip("\n").rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
-            name = os.path.relpath(fields.get("f", ""))
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+
+            # Cover group bins are merged over instances by their path.
+            if fields.get("t") == "covergroup":
+                bins[fields.get("h", "")] = bins.get(fields.get("h", ""), 0) + int(count)
+                continue
+
+            if not fields.get("f"):
+                continue
+            name = os.path.relpath(fields["f"])
             if not name.startswith("rtl/"):
                 continue
             kind = fields.get("t", "")
@@ -144,28 +153,54 @@ def main():
 
     # Cover points
     missed = 0
+    claimed = set()
     for row in read_table(args.points):
         name, kind, where, pattern, minimum = row[:5]
+        gap = row[5] if len(row) > 5 else ""
         count = 0
-        if kind == "log":
+        detail = ""
+        if kind == "bins":
+            chosen = sorted(path for path in bins
+                            if path.startswith(where + ".") and
+                            re.fullmatch(pattern, path[len(where) + 1:]))
+            claimed.update(chosen)
+            short = [path[len(where) + 1:] for path in chosen if bins[path] < int(minimum)]
+            count = len(chosen) - len(short)
+            hit = bool(chosen) and not short
+            detail = f"{count} of {len(chosen)} bins" + (f", missing {' '.join(short)}" if short else "")
+        elif kind == "log":
             for log in sorted(glob.glob(os.path.join(args.logs, where))):
                 with open(log, errors="replace") as handle:
                     for text in handle:
                         match = re.search(pattern, text)
                         if match:
                             count = max(count, int(match.group(1))) if match.groups() else count + 1
+            hit = count >= int(minimum)
+            detail = str(count)
         elif kind == "rtl":
             for point, value in points.items():
                 if point[0] == where and any(re.search(pattern, source_line(where, number))
                                              for number in spans[point]):
                     count = max(count, value)
+            hit = count >= int(minimum)
+            detail = str(count)
         else:
             print(f"FAIL: cover point {name} has unknown kind {kind}")
             missed += 1
             continue
-        state = "hit" if count >= int(minimum) else "MISSED"
-        missed += state == "MISSED"
-        print(f"cover {name:28s} {state:6s} {count}")
+        if hit:
+            state = "hit"
+        elif gap:
+            state = "GAP"
+            detail += f" ({gap})"
+        else:
+            state = "MISSED"
+            missed += 1
+        print(f"cover {name:28s} {state:6s} {detail}")
+
+    for path in sorted(set(bins) - claimed):
+        print(f"FAIL: cover group bin {path} belongs to no cover point")
+        missed += 1
 
     if overall < args.min:
         print(f"FAIL: coverage {overall:.1f}% below {args.min:g}%")

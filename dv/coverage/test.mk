@@ -6,49 +6,37 @@
 
 COV_DIR     := $(or $(BUILD),build)/coverage
 COV_VFLAGS  := --coverage-line --coverage-user
-COV_TB_DEPS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/model/*.[ch] \
-               dv/model/*.sv)
-
-# Top-level builds reuse the dv/tb flags and sources with coverage added. The
-# variables are expanded late because dv/tb/test.mk is read after this file.
-define COV_TOP_RULE
-$(COV_DIR)/$(1)/Vtb_top: $(COV_TB_DEPS)
-	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(TB_VFLAGS) $$(COV_VFLAGS) -GNUM_CORES=$(2) -GMAX_COUPLES=$(3) \
-	  $$(TB_RTL) $$(TB_SV) $$(TB_C) --Mdir $$(@D) -o Vtb_top \
-	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
-endef
-$(eval $(call COV_TOP_RULE,c2,2,1024))
-$(eval $(call COV_TOP_RULE,c4,4,512))
+COV_SV      := dv/coverage/alc_cov.sv
+COV_TB_DIR  := $(or $(BUILD),build)/tb
 
 # Unit builds copy the source lists of the dv/ctrl, dv/dma, dv/core and dv/slice
 # targets, because those targets build and run in one recipe.
-$(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*)
+$(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -CFLAGS -O1 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(@D) -o Vtb_ctrl \
 	  rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_rem.sv \
 	  rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv \
 	  rtl/alc_jobq_fetch.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv \
-	  dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv \
+	  dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/dma/Vtb_dma: $(wildcard rtl/*.sv rtl/*.svh dv/dma/*)
+$(COV_DIR)/dma/Vtb_dma: $(wildcard rtl/*.sv rtl/*.svh dv/dma/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -CFLAGS -O1 --top-module tb_dma -GNUM_CLIENTS=17 -Irtl --Mdir $(@D) -o Vtb_dma \
 	  rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1r1w.sv \
-	  rtl/alc_dma_rd.sv rtl/alc_dma_wr.sv rtl/alc_dma.sv dv/dma/tb_dma_pkg.sv dv/dma/tb_dma.sv \
+	  rtl/alc_dma_rd.sv rtl/alc_dma_wr.sv rtl/alc_dma.sv dv/dma/tb_dma_pkg.sv dv/dma/tb_dma.sv $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/core/tb_core: $(wildcard rtl/*.sv rtl/*.svh dv/core/* dv/model/*)
+$(COV_DIR)/core/tb_core: $(wildcard rtl/*.sv rtl/*.svh dv/core/* dv/model/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -Irtl --top-module tb_core -GMAX_COUPLES=512 -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 	  --Mdir $(@D) -o tb_core rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv \
 	  rtl/alc_ram_1r1w.sv rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv \
 	  rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso.sv rtl/alc_core.sv \
-	  dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv \
+	  dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv $(COV_SV) \
 	  dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
@@ -59,29 +47,36 @@ COV_SLICE_derm   := $(COV_SLICE_COMMON) rtl/alc_derm.sv dv/slice/tb_derm.sv
 COV_SLICE_encout := $(COV_SLICE_COMMON) rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv \
                     rtl/alc_enc.sv rtl/alc_out.sv dv/slice/tb_encout.sv
 
-$(COV_DIR)/derm/tb_derm $(COV_DIR)/encout/tb_encout: $(wildcard rtl/*.sv rtl/*.svh dv/slice/* dv/model/*)
+$(COV_DIR)/derm/tb_derm $(COV_DIR)/encout/tb_encout: $(wildcard rtl/*.sv rtl/*.svh dv/slice/* dv/model/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -Irtl --top-module $(@F) -CFLAGS "-O1 -I$(CURDIR)/dv/model" --Mdir $(@D) -o $(@F) \
-	  $(COV_SLICE_$(patsubst tb_%,%,$(@F))) $(COV_SLICE_C) \
+	  $(COV_SLICE_$(patsubst tb_%,%,$(@F))) $(COV_SLICE_C) $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# Every run writes its own data file. A failing run fails the target, but the
-# report is still printed so the figures stay visible.
-coverage: $(COV_DIR)/c2/Vtb_top $(COV_DIR)/c4/Vtb_top $(COV_DIR)/ctrl/Vtb_ctrl $(COV_DIR)/dma/Vtb_dma \
-  $(COV_DIR)/core/tb_core $(COV_DIR)/derm/tb_derm $(COV_DIR)/encout/tb_encout
+# Every run writes its own data file. The top-level runs of make test are
+# reused when their data is newer than their build, and run here otherwise.
+# A failing run fails the target, but the report is still printed so the
+# figures stay visible.
+coverage: $(COV_TB_DIR)/c2/Vtb_top $(COV_TB_DIR)/c4/Vtb_top $(COV_TB_DIR)/c16/Vtb_top \
+  $(COV_DIR)/ctrl/Vtb_ctrl $(COV_DIR)/dma/Vtb_dma $(COV_DIR)/core/tb_core \
+  $(COV_DIR)/derm/tb_derm $(COV_DIR)/encout/tb_encout
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/logs; mkdir -p $(COV_DIR)/dat $(COV_DIR)/logs; \
 	fail=0; \
 	while read -r name build seed cycles target; do \
 	  case "$$name" in ''|\#*) continue;; esac; \
-	  [ "$$target" = top ] || continue; \
-	  log=$(COV_DIR)/logs/top_$$name.log; \
-	  if $(COV_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/dat/top_$$name.dat \
+	  bin=$(COV_TB_DIR)/$$build/Vtb_top; dat=$(COV_TB_DIR)/$$build/$$name.dat; \
+	  log=$(COV_TB_DIR)/$$build/$$name.log; \
+	  if [ "$$dat" -nt "$$bin" ] && grep -q "^PASS: $$name" $$log; then \
+	    echo "PASS: coverage run top $$name (from make test)"; \
+	  elif $$bin +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
+	       +verilator+rand+reset+2 +verilator+coverage+file+$$dat \
 	       > $$log 2>&1 && grep -q "^PASS: $$name" $$log; then echo "PASS: coverage run top $$name"; \
 	  else echo "FAIL: coverage run top $$name (see $$log)"; fail=1; fi; \
+	  cp $$log $(COV_DIR)/logs/top_$$name.log; \
+	  [ ! -e $$dat ] || cp $$dat $(COV_DIR)/dat/top_$$name.dat; \
 	done < dv/tb/tests.list; \
-	for t in regs ring0 reject profswap cfull cwerr descerr abort prio midreset; do \
+	for t in regs ring0 reject profswap cfull cwerr descerr abort prio midreset stale; do \
 	  log=$(COV_DIR)/logs/ctrl_$$t.log; \
 	  if timeout 300 $(COV_DIR)/ctrl/Vtb_ctrl +TEST=$$t +verilator+seed+7 \
 	       +verilator+coverage+file+$(COV_DIR)/dat/ctrl_$$t.dat > $$log 2>&1 \
