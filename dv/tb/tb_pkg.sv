@@ -42,6 +42,7 @@ package tb_pkg;
   `include "tb_scoreboard.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_cov.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;
