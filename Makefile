@@ -5,7 +5,8 @@
 SHELL        := /bin/bash
 BUILD        ?= build
 BUILDS       := full layout small
-TEST_AREAS   := model ram siso core dma ctrl slice top
+TESTS        := test-model test-ram test-siso test-core test-dma test-ctrl test-slice test-top \
+                test-top-full perf-top
 KNOWN_FAIL   := dv/known_failures.txt
 VERILATOR    ?= verilator
 SLANG        ?= slang
@@ -51,17 +52,18 @@ elab:
 
 test:
 	@pass=0; fail=0; known=0; failed=""; \
-	for a in $(TEST_AREAS); do \
-	  echo "=== test-$$a"; \
-	  if $(MAKE) --no-print-directory test-$$a; then \
+	for t in $(TESTS); do \
+	  echo "=== $$t"; start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$t; then \
 	    pass=$$((pass + 1)); \
-	    if grep -qx "test-$$a" $(KNOWN_FAIL) 2>/dev/null; then \
-	      echo "note: test-$$a passes but is listed in $(KNOWN_FAIL)"; fi; \
-	  elif grep -qx "test-$$a" $(KNOWN_FAIL) 2>/dev/null; then \
-	    known=$$((known + 1)); echo "known failure: test-$$a"; \
+	    if grep -qx "$$t" $(KNOWN_FAIL) 2>/dev/null; then \
+	      echo "note: $$t passes but is listed in $(KNOWN_FAIL)"; fi; \
+	  elif grep -qx "$$t" $(KNOWN_FAIL) 2>/dev/null; then \
+	    known=$$((known + 1)); echo "known failure: $$t"; \
 	  else \
-	    fail=$$((fail + 1)); failed="$$failed test-$$a"; \
+	    fail=$$((fail + 1)); failed="$$failed $$t"; \
 	  fi; \
+	  echo "time: $$t $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
