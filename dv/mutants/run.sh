@@ -18,6 +18,7 @@ timeout_s=${MUTANT_TIMEOUT:-1200}
 
 # Without ids, the enabled and waived rows run. The option -a adds the rows
 # not run yet, and ids pick rows whatever their status.
+cores=$(nproc)
 while getopts "aj:" opt; do
   case $opt in
     a) every=1 ;;
@@ -26,7 +27,20 @@ while getopts "aj:" opt; do
   esac
 done
 shift $((OPTIND - 1))
-((jobs >= 1 && jobs <= 4)) || { echo "run: -j must be 1 to 4"; exit 2; }
+((jobs >= 1 && jobs <= cores)) || { echo "run: -j must be 1 to $cores"; exit 2; }
+
+# Every copy builds the same C++ apart from the mutated unit, so the
+# compiler output is shared through ccache when it is installed. The base
+# directory makes the cache keys independent of the copy's path, so the
+# copies also reuse what make test compiled in the work tree.
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+fi
 
 mkdir -p "$out"
 results=$out/results.txt
@@ -96,13 +110,27 @@ copy_tree() {
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$1/"
 }
 
-# Every target first runs on an unchanged copy. A target that fails there
-# cannot kill anything, so its rows report the baseline instead.
+# Every target first runs on an unchanged copy, all targets at once. A
+# target that fails there cannot kill anything, so its rows report the
+# baseline instead.
 declare -A baseline=()
-for target in $(printf '%s\n' "${rows[@]}" | cut -f6 | sort -u); do
-  dir=$out/base-${target#test-}
-  copy_tree "$dir"
-  baseline[$target]=$(run_target "$dir" "$target" "$dir/run.log")
+targets=$(printf '%s\n' "${rows[@]}" | cut -f6 | sort -u)
+running=0
+for target in $targets; do
+  (
+    dir=$out/base-${target#test-}
+    copy_tree "$dir"
+    run_target "$dir" "$target" "$dir/run.log" > "$dir.result"
+  ) &
+  running=$((running + 1))
+  if ((running >= jobs)); then
+    wait -n || true
+    running=$((running - 1))
+  fi
+done
+wait
+for target in $targets; do
+  baseline[$target]=$(cat "$out/base-${target#test-}.result")
   echo "baseline $target: ${baseline[$target]}"
 done
 
@@ -152,8 +180,20 @@ run_row() {
 }
 
 # ----------------------------------------------------------------------------
-# Rows, at most four at once
+# Rows, longest targets first
 # ----------------------------------------------------------------------------
+
+order() {
+  case $1 in
+    test-core) echo 0 ;;
+    test-siso | test-dma) echo 1 ;;
+    *) echo 2 ;;
+  esac
+}
+
+mapfile -t rows < <(for row in "${rows[@]}"; do
+  printf '%s\t%s\n' "$(order "$(cut -f6 <<< "$row")")" "$row"
+done | sort -s -t$'\t' -k1,1n | cut -f2-)
 
 running=0
 for row in "${rows[@]}"; do
