@@ -2,7 +2,7 @@
 # test.mk : mutation draw and run targets
 # ============================================================================
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-equiv
 
 # enabled rows, two at once unless MUTANTS_JOBS says otherwise
 mutants:
@@ -11,3 +11,7 @@ mutants:
 # MUTANTS_ADD rows appended; an empty table gets 30
 mutants-draw:
 	bash dv/mutants/draw.sh $(MUTANTS_ADD)
+
+# row 17, eqy and sby on copies under build/mutants/equiv
+mutants-equiv:
+	bash dv/mutants/equiv/run.sh
