@@ -44,7 +44,13 @@ failure when its cycle watchdog expires.
 ===============
 
 The make targets below run the tests. The top-level list with seeds and
-cycle limits is dv/tb/tests.list.
+cycle limits is dv/tb/tests.list. make test runs every target from
+test-model to perf-top in the order of the table and ends with one line,
+test: N passed, N failed. A target listed in dv/known_failures.txt is
+counted apart. perf_tput fails below 850 Mbit/s and every perf_latency run
+fails above 11,500 cycles. This was checked once on a copy of the
+testbench with both limits moved past the measured figures, where make
+perf-top failed on all five runs.
 
 =================  ===================================================  ==========================
 Target             Tests                                                Build
@@ -59,16 +65,17 @@ test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilato
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
-                   cwerr, desc_err, abort, watchdog                     couples
+                   cwerr, desc_err, abort, watchdog, early_stop         couples
 test-top           profile_swap, random, memstress                      4 cores with 512 couples
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
-perf-top           perf_tput, perf_latency                              16 cores with 2,048
-                                                                        couples
+perf-top           perf_tput, perf_latency, perf_latency_r45,           16 cores with 2,048
+                   perf_latency_r67, perf_latency_w64                   couples
 formal             fifo, rr_arb, core_ctrl, dma_wr, dma_rd_short,       SymbiYosys and Verilator
                    dma_rd_long and their Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
-coverage           test-top list, ctrl, dma, core and slice tests       Verilator with coverage
+coverage           data of the top-level runs, ctrl, dma, core and      Verilator with coverage
+                   slice tests
 accuracy           Monte Carlo study against floating point             Python over the C model
 =================  ===================================================  ==========================
 
@@ -89,7 +96,8 @@ Prologue, window and metric carry         core small, core large, tb_siso
 Descriptor validation, every cause        reject, ctrl reject
 Rings, doorbells and priority             random, ctrl ring0, ctrl prio
 Ping-pong halves of every core            pingpong, every tb_core run (overlap count)
-Early stop by CRC, stability or either    core crc, core small (stable jobs)
+Early stop by CRC, stability or either    core crc, core small (stable jobs),
+                                          early_stop
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
@@ -129,7 +137,8 @@ Abort mid-decode while the successor job       core abort, which aborts halves i
 sits in the core's other buffer half           and in READY behind a long job. No test
                                                checks that the other half was occupied at
                                                the moment of the abort.
-Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first)
+Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first),
+                                               and early_stop for the stability rule
 No convergence by the last half-iteration      core crc (crc_not_converged) and core small
                                                (stable_not_converged)
 =============================================  ============================================
@@ -137,46 +146,74 @@ No convergence by the last half-iteration      core crc (crc_not_converged) and 
 5. Cover points
 ===============
 
-The coverage target reads the cover points from dv/coverage/points.tsv and
-fails when one is missed. No SVA cover property is placed in the RTL or in
-the top-level testbench, so every point is a count in a test log or a count
-of the merged line coverage. The table gives each point and where it is
-counted.
+The cover points are SystemVerilog cover groups in dv/coverage/alc_cov.sv.
+They are bound from dv/ into alc_top, alc_jobq_cmpl, alc_derm and alc_core
+and sample ports that the specification names, so no RTL file changes.
+Every build that holds one of these modules carries them, the unit builds of
+the coverage target included. Verilator 5.052 returns 0 from
+get_coverage() and ignores binsof, so report.py reads the bins from the
+merged coverage data file. The instances of one module are merged by bin
+name.
 
-===========================  ===============================================  ==========================
-Cover point                  Shows                                            Counted in
-===========================  ===============================================  ==========================
-cp_noiseless_one_iteration   noiseless jobs decode and re-encode cleanly      log of noiseless
-cp_reject_every_cause        every validation cause gives its status          log of reject
-cp_reject_circulation        the BAD_CIRCULATION verdict is taken             line count, alc_jobq_valid
-cp_prologue_wraps_n48        N = 48 with a 64-couple prologue decodes         log of core small
-cp_replicas_opposite_full    full-scale replicas of opposite sign combine     log of tb_derm
-cp_fully_punctured_phase     a fully punctured phase is unpacked              log of tb_derm
-cp_abort_in_decoding         an abort hits a half in DECODING                 log of core abort
-cp_abort_successor_ready     an abort hits a half waiting in READY            log of core abort
-cp_abort_ring_top            a ring abort completes at the top level          log of abort
-cp_stop_first_half           a job stops after its first half-iteration       log of core crc
-cp_not_converged             a job runs every half-iteration unconverged      log of core crc
-cp_stable_stop               the stability rule stops a job                   logs of tb_core
-cp_load_beside_decode        one half loads while the other decodes           logs of tb_core
-cp_pingpong_every_core       every core loads while decoding                  log of pingpong
-cp_reads_outstanding         at least 4 AXI reads are outstanding             top-level logs
-cp_w_before_aw               a W beat arrives before its AW                   top-level logs
-cp_reset_mid_traffic         reset is asserted with jobs in flight            log of reset
-cp_read_slverr               LLR read and decision write errors complete      log of errors
-cp_record_write_error        a record write error holds PROD and retries      log of cwerr
-cp_descriptor_read_error     a descriptor read error halts its ring           log of desc_err
-cp_watchdog_timeout          the watchdog ends a long job                     log of watchdog
-cp_profile_swap              a profile is disabled under queued jobs          log of profile_swap
-===========================  ===============================================  ==========================
+The table below gives each point and the bins it needs. The coverage target also
+fails on a cover group bin that belongs to no point.
+
+=============================  ====================================================  =====================
+Cover point                    Bins                                                  Sampled on
+=============================  ====================================================  =====================
+cp_reads_outstanding           1, 2 to 15 and 16 AXI reads outstanding               alc_top AR and R
+cp_writes_outstanding          1, 2 to 7 and 8 AXI writes outstanding                alc_top AW and B
+cp_w_before_aw                 a W beat accepted ahead of its AW                     alc_top AW and W
+cp_reset_mid_traffic           rst_ni falls with reads outstanding                   alc_top
+cp_every_ring                  a record from each of the 4 rings                     alc_jobq_cmpl records
+cp_every_status                a record with each of the 18 status codes             alc_jobq_cmpl records
+cp_reject_every_cause          a rejection record with each cause 0x10 to 0x1A       alc_jobq_cmpl local
+cp_llr_widths                  LLR widths 4, 5, 6, 7 and 8                           alc_derm load
+cp_replicas                    1, 2, 3 and 4 replicas                                alc_derm load
+cp_mask_period_classes         mask period 1, a power of two from 2 to 16, any       alc_derm load
+                               other period below 32, and 32
+cp_abort_every_half_state      abort_i rises on a LOADING, READY, DECODING,          alc_core
+                               DECODED and DRAINING half
+cp_load_beside_decode          one half LOADING while the other is DECODING          alc_core
+cp_crc_stop_first              CRC stop after half-iteration 1                       alc_core drain
+cp_crc_stop_last               CRC stop at half-iteration 2I                         alc_core drain
+cp_stable_stop_first           stability stop at half-iteration 2, with 2I > 2       alc_core drain
+cp_stable_stop_last            stability stop at half-iteration 2I, with 2I > 2      alc_core drain
+cp_not_converged               NOT_CONVERGED after 2I half-iterations                alc_core drain
+cp_prologue_wraps_n48          a half-iteration with N = 48 and a prologue above 48  alc_core hi_start_o
+=============================  ====================================================  =====================
+
+A FREE half holds no job, so alc_slice never aborts it and the abort point
+has no FREE bin. The stability rule compares two half-iterations, so its
+first chance is half-iteration 2.
+
+Six points are still matched in test logs, because no port shows them
+directly. They are listed below.
+
+==========================  ===============================================  ==================
+Cover point                 Shows                                            Log
+==========================  ===============================================  ==================
+cp_noiseless_one_iteration  noiseless jobs decode and re-encode cleanly      noiseless
+cp_replicas_opposite_full   full-scale replicas of opposite sign combine     tb_derm
+cp_fully_punctured_phase    a fully punctured phase is unpacked              tb_derm
+cp_pingpong_every_core      every core loads while decoding                  pingpong
+cp_record_write_error       a record write error holds PROD and retries      cwerr
+cp_profile_swap             a profile is disabled under queued jobs          profile_swap
+==========================  ===============================================  ==================
 
 6. Coverage
 ===========
 
-The coverage target rebuilds the top-level testbench at 2 and 4 cores and
-the ctrl, dma, core and slice unit testbenches with line and user coverage,
-runs them, merges the data with verilator_coverage and prints a table per
-RTL file. The target fails below 90 % or when a cover point is missed.
+The top-level builds of make test carry the coverage counters. The 2 and
+4-core builds count lines, branches and cover groups, and the 16-core build
+counts cover groups only, because its line points repeat those of the
+smaller builds. Every top-level run writes its own data file next to its
+log. The coverage target reuses a run whose data file is newer than its
+build and whose log holds its PASS line, and runs it again otherwise. It
+then builds the ctrl, dma, core and slice unit testbenches with coverage,
+runs them, merges all data with verilator_coverage and prints a table per
+RTL file and one line per cover point. The target fails below 90 % of lines
+and branches or when a cover point is missed.
 
 A source line counts as covered when every line and branch point attached
 to it was hit, which is the rule of the verilator_coverage annotation. The
@@ -189,3 +226,99 @@ test-ram alone. Toggle and expression coverage are not measured.
 Exclusions are listed in dv/coverage/exclude.tsv, each with its reason.
 They are limited to recovery arms of state registers that only ever take
 enumerated values.
+
+The results of make coverage on the merged data are given below.
+
+=============================  =====================
+Measure                        Result
+=============================  =====================
+Source lines                   2,719 of 2,733, 99.5 %
+Branch points                  823 of 830, 99.2 %
+Lines and branches             3,542 of 3,563, 99.4 %
+Cover points                   24 of 24 hit
+Cover group bins               66 of 66 hit
+=============================  =====================
+
+7. CI run
+=========
+
+.ci/run installs the Debian packages that the checks use (make, gcc, g++,
+perl, Python 3 with NumPy and ccache), checks that the EDA tools are on the
+path and runs make lint, test, elab, formal, coverage and mutants one after
+the other. Every target runs even when an earlier one fails, and the script
+prints the time of each target and ends with the test summary line. The
+compiler cache is kept under build/ccache, so the run needs no home
+directory.
+
+The run was shortened in the ways below. None of them drops a check.
+
+* The coverage target no longer builds the top-level testbench a second
+  time or repeats its runs. The test builds carry the coverage counters and
+  every top-level run of make test leaves its data file for the merge.
+* The mutant copies compile through ccache with the work tree as base
+  directory. A copy differs from the work tree in one RTL line, so nearly
+  every object file comes from the cache, whether make test or an earlier
+  copy compiled it.
+* make mutants runs as many rows at once as the machine has cores, starts
+  the unchanged copies of all targets together and runs the rows of the
+  slowest target (test-core) first.
+
+The unit testbenches of ctrl, dma, core and slice are still built twice,
+once by their own test target and once with coverage, because their
+targets build and run in one recipe.
+
+The time of each target is given below. The targets were run one at a
+time on the 8-core machine while it was shared with other work (load
+average 20 to 26), with at most two builds or mutant rows at once, so a CI
+run on an idle machine with all cores is shorter. make test is split into
+its targets.
+
+====================  ========  ================================================
+Target                Time (s)  Note
+====================  ========  ================================================
+make lint                   81
+make test-model             73
+make test-ram               95
+make test-siso             167
+make test-core             228
+make test-dma              264
+make test-ctrl             417
+make test-slice            307
+make test-top              708  2 and 4-core builds with coverage, 13 tests,
+                                before early_stop was added
+make test-top-full         736  16-core build and the full test
+make perf-top               60  five runs on the 16-core build
+make elab                  130
+make formal              1,796  the jobq proof reached its 900 s limit (FAIL)
+make coverage            1,228  1,217 to build the unit testbenches, 11 to run
+                                them and merge, top-level runs reused
+make mutants                    not yet measured on the table as merged
+====================  ========  ================================================
+
+make test took 3,055 s in these runs. The jobq proof of make formal ran
+out of time under this load, and its bounded and cover tasks stopped at
+their own 200 s limits. It was not rerun on an idle machine.
+
+8. Mutants
+==========
+
+Every row of dv/mutants/mutants.tsv names one line of RTL, its replacement
+and the test target that must fail. A row whose line no longer exists or no
+longer builds leaves the table, and new rows are drawn with make
+mutants-draw so that the table holds 30 rows. An enabled row must be
+killed. A waived row is run as well and reported, but does not fail the
+target.
+
+Row 17 sets quot_q to all ones instead of zero when alc_derm takes a job.
+It is waived because it is equivalent, and make mutants-equiv proves it on
+copies under build/mutants/equiv. eqy compares the original and the mutated
+alc_derm with every signal matched by name except quot_q. It proves 636 of
+the 637 partitions. The remaining partition (values_q) cannot be proved
+there, because its equivalence depends on the states the divider can reach
+and eqy treats the matched state_q and step_q as free inputs. An SBY proof
+(abc pdr, from reset) closes it: whenever alc_derm is in ST_MUL, the one
+state that reads quot_q, every quotient bit has been written in ST_DIV since
+the job was taken, so the value loaded in ST_IDLE is never read. A cover
+run shows that ST_MUL is reached with a nonzero quotient, so the assertion
+is not vacuous. The target fails unless eqy leaves only that partition open
+and both SBY tasks pass.
