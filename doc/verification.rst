@@ -155,8 +155,8 @@ get_coverage() and ignores binsof, so report.py reads the bins from the
 merged coverage data file. The instances of one module are merged by bin
 name.
 
-The table below gives each point and the bins it needs. The coverage target also
-fails on a cover group bin that belongs to no point.
+The table below gives each point and the bins it needs. The coverage
+target also fails on a cover group bin that belongs to no point.
 
 =============================  ====================================================  =====================
 Cover point                    Bins                                                  Sampled on
