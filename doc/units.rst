@@ -32,7 +32,9 @@ contains its own alc_perm.
 
 Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_ram_1rw,
 alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
-alc_ram_1rw or alc_ram_1r1w instance.
+alc_ram_1rw or alc_ram_1r1w instance. alc_ram_1r1w has a write bit mask
+(wmask_i, all ones when left open), through which alc_core writes one couple
+into a decision row of eight.
 
 Every port below uses the types of alc_pkg. A valid/ready pair transfers when
 both are high, and valid, once high, stays high with stable payload until the
@@ -63,10 +65,12 @@ the AXI ID. Each client has one read port and one write port.
      - in
      - data, last beat of the burst, error (response other than OKAY)
 
-Beats return to a client in its own request order. A client that holds
-rd_ready_o low stalls only itself. Each client may have at most eight read
-bursts in flight (parameter CLIENT_SLOTS of alc_dma), so a stalled client
-holds at most half of the reorder buffer.
+Beats return to a client in its own request order. A single client that
+keeps rd_ready_o high receives one beat per clock. A client that holds
+rd_ready_o low stalls only itself. Each client may have at most 16 read
+bursts in flight (parameter CLIENT_SLOTS of alc_dma). The reorder buffer
+holds MAX_READS + CLIENT_SLOTS bursts (32), so a stalled client holds at
+most half of it and the other clients keep all 16 outstanding reads.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
@@ -92,9 +96,11 @@ holds at most half of the reorder buffer.
 
 A client raises wr_req_valid_o only when every beat of that burst is ready in
 its own buffer, and once its first beat has been accepted it presents the
-rest without a gap. A client therefore never holds a shared resource while it
-waits for data, which keeps 16 cores from deadlocking on the eight write
-slots.
+rest without a gap. The first beat may come any number of cycles after the
+request is accepted. alc_dma parks one accepted request per client and
+issues its AW only when the first beat is offered, so a late first beat
+delays only its own client. A parked request holds no write slot, which
+keeps 16 cores from deadlocking on the eight write slots.
 
 3. alc_csr and alc_jobq
 =======================
@@ -199,6 +205,21 @@ reference held.
 
 5. alc_core
 ===========
+
+Each context port of alc_core carries only the fields that its units read,
+and every other field is zero. The tag is present on all three.
+
+.. list-table:: Context fields per port
+   :header-rows: 1
+
+   * - port
+     - fields besides the tag
+   * - load_ctx_o
+     - n_couples, llr_width, lsb_scale, replicas, llr_addr, mask
+   * - dec_ctx_o
+     - ring, slot, n_couples, iterations, es_mode, code, perm, scale, crc
+   * - drain_ctx_o
+     - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code, perm, mask, circ_row, crc
 
 5.1 Loading (towards alc_derm)
 ------------------------------
@@ -362,10 +383,34 @@ design reads them.
 For each half-iteration alc_core feeds, in order, the ``Lp`` forward
 prologue steps (first half-iteration of the decoder only, positions
 ``(m - Lp) mod N``) and then the ``N`` main-pass steps. alc_siso keeps the
-boundary RAM and both carry registers per decoder across the half-iterations
-of one job, and treats them as zero where ``first`` is set. Results of a
+boundary RAM and the forward carry register per decoder across the
+half-iterations of one job, and treats them as zero where ``first`` is set.
+The backward carry of a decoder is the boundary word of its window 0, which
+is read back from the RAM when a later half-iteration starts. Results of a
 window come out in descending position order, windows in ascending order.
 The first half-iteration of decoder 1 carries LA = LB = LC = 0.
+
+At hi_start_i alc_siso registers the branch table of the job's taps
+(alc_trellis_t). For each of the 32 transitions, indexed by source state,
+input B and the first bit of the next state, it holds the input A and the
+parity bits Y and W. The three alc_acs and alc_ext select their branch terms
+through this table and do not read the taps. Each alc_acs forms the 16
+distinct branch metrics of a step once and selects one per transition, and
+the backward instance passes its couple and parity terms on to alc_ext.
+
+The backward acquisition reads its positions ``(Lp - 1 - m) mod N`` from a
+64-entry head buffer, which the forward prologue and the main pass both
+fill, and it starts as soon as either has delivered position
+``(Lp - 1) mod N``.
+
+The output FIFO holds 11 results, which covers the credit loop from the
+backward issue to the FIFO read when out_ready_i stays high.
+
+With inputs and outputs never stalled, a half-iteration takes at most
+``N + W + 24`` cycles from hi_start_o to hi_end_o of alc_core, and the first
+half-iteration of each decoder at most ``N + W + Lp + 24``. test-core
+checks this bound at ``N`` = 48, 64 and 752 with ``W`` = 32 and
+``Lp`` = 64.
 
 7. alc_enc, alc_enc_acc and alc_out
 ===================================
@@ -382,7 +427,7 @@ three valid/ready links, listed below.
      - signals
      - meaning
    * - job
-     - job_valid, job_ready, job_ctx, job_status, job_half_iters, job_write
+     - job_valid, job_ready, job_status, job_half_iters, job_write
      - one per drained half, before its couples
    * - couple
      - cpl_valid, cpl_ready, cpl_dec[2], cpl_code[6], cpl_code_en[6], cpl_last
@@ -390,6 +435,11 @@ three valid/ready links, listed below.
    * - summary
      - sum_valid, sum_ready, sum_end_err, sum_chan_errors
      - end-state check and channel error count, after the last couple
+
+alc_out takes the tag, ring, slot, both output addresses, the re-encoding
+mode and the CRC configuration from drain_ctx in the cycle alc_enc takes the
+half (drain_valid and drain_ready both high). alc_out is idle in that cycle,
+and the job link carries no context.
 
 alc_out raises drain_done once the record has been handed over, to both
 alc_core and alc_enc.

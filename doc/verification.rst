@@ -58,10 +58,11 @@ Target             Tests                                                Build
 test-model         alc_model_test, float_check.py, alc_dpi_tb           C model, Python, Verilator
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large
-test-dma           tb_dma random (three seeds), throughput, stall       5 and 17 clients
+                   abort, large, cycles
+test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
+                   late_write
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
-                   descerr, abort, prio, midreset
+                   descerr, abort, abortdone, prio, midreset
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
@@ -101,7 +102,7 @@ Early stop by CRC, stability or either    core crc, core small (stable jobs),
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
-Ring abort                                abort, ctrl abort, core abort
+Ring abort                                abort, ctrl abort, ctrl abortdone, core abort
 Watchdog timeout                          watchdog
 Profile disabled and rewritten            profile_swap, ctrl profswap
 LLR read and decision write SLVERR        errors, tb_dma random
@@ -115,6 +116,8 @@ FIFO and arbiter                          formal fifo and rr_arb, every test
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency
+One read client at one beat per clock     tb_dma throughput
+Late first write beat delays only itself  tb_dma late_write
 Accuracy against floating point           accuracy
 ========================================  =============================================
 

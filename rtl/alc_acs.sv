@@ -7,57 +7,52 @@
 module alc_acs
   import alc_pkg::*;
 #(
-  parameter bit BACKWARD = 1'b0
+  parameter bit BACKWARD    = 1'b0,
+  parameter bit SHARE_TERMS = 1'b0
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic         [2:0] fb_taps_i,
-  input  logic         [3:0] y_taps_i,
-  input  logic         [3:0] w_taps_i,
-  input  logic               step_valid_i,
-  input  alc_step_in_t       step_i,
-  input  logic               load_i,
-  input  alc_metrics_t       load_metrics_i,
-  output logic               apply_o,
-  output alc_metrics_t       metrics_o,
-  output alc_metrics_t       result_o
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  alc_trellis_t trellis_i,
+  input  logic         step_valid_i,
+  input  alc_step_in_t step_i,
+  input  logic         load_i,
+  input  alc_metrics_t load_metrics_i,
+  output logic         apply_o,
+  output alc_metrics_t metrics_o,
+  output alc_metrics_t result_o,
+  output alc_apr_vec_t prior_o,
+  output alc_par_vec_t par_o
 );
 
   localparam int unsigned NumInputs = 4;
-  localparam int unsigned SumWidth = ALC_CHAN_W + 2;
+  localparam int unsigned SysWidth = ALC_CHAN_W + 2;
+  localparam int unsigned ParWidth = ALC_CHAN_W + 1;
   localparam int unsigned ModHalf = 1 << (ALC_METRIC_W - 1);
 
-  typedef logic signed [ALC_APR_W-1:0] gamma_t;
-  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [ALC_APR_W-1:0] apr_t;
+  typedef logic signed [SysWidth-1:0] sys_t;
+  typedef logic signed [ParWidth-1:0] par_t;
+  typedef logic [ALC_METRIC_W-1:0] metric_t;
 
   // ==========================================================================
   // Branch metric stage 1: a-priori vector, systematic and parity terms
   // ==========================================================================
 
-  logic                                              stage1_valid_q;
-  logic [NumInputs-1:0][ALC_APR_W-1:0]               apr_d;
-  logic [NumInputs-1:0][ALC_APR_W-1:0]               apr_q;
-  logic [NumInputs-1:0][NumInputs-1:0][SumWidth-1:0] chan_d;
-  logic [NumInputs-1:0][NumInputs-1:0][SumWidth-1:0] chan_q;
+  logic                                stage1_valid_q;
+  logic [NumInputs-1:0][ALC_APR_W-1:0] apr_q;
+  logic [NumInputs-1:0][ SysWidth-1:0] sys_q;
+  logic [NumInputs-1:0][ ParWidth-1:0] par_d;
+  logic [NumInputs-1:0][ ParWidth-1:0] par_q;
 
+  // parity index p = 2Y + W
   always_comb begin
-    alc_sys_vec_t sys;
-    sum_t         par;
-
-    apr_d = alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
-    sys   = alc_sys_terms(step_i.a, step_i.b);
-
-    // index z = 2A + B, parity index 2Y + W
-    for (int z = 0; z < NumInputs; z++) begin
-      for (int p = 0; p < NumInputs; p++) begin
-        par = '0;
-        if (p[1]) begin
-          par = par - sum_t'(step_i.y);
-        end
-        if (p[0]) begin
-          par = par - sum_t'(step_i.w);
-        end
-        chan_d[z][p] = sum_t'(sys[z]) + par;
+    for (int p = 0; p < NumInputs; p++) begin
+      par_d[p] = '0;
+      if (p[1]) begin
+        par_d[p] = par_d[p] - par_t'(step_i.y);
+      end
+      if (p[0]) begin
+        par_d[p] = par_d[p] - par_t'(step_i.w);
       end
     end
   end
@@ -72,8 +67,9 @@ module alc_acs
 
   always_ff @(posedge clk_i) begin
     if (step_valid_i) begin
-      apr_q  <= apr_d;
-      chan_q <= chan_d;
+      apr_q <= alc_apr_vector(step_i.la, step_i.lb, step_i.lc);
+      sys_q <= alc_sys_terms(step_i.a, step_i.b);
+      par_q <= par_d;
     end
   end
 
@@ -84,7 +80,6 @@ module alc_acs
   // Candidate c = 2B + x of state s uses a fixed neighbour whatever the taps.
   // Forward: predecessor (u ^ B, v ^ B, x) of s = (t, u, v).
   // Backward: successor (x, s1 ^ B, s2 ^ B) of s = (s1, s2, s3).
-  // Only the input A of each candidate depends on the feedback taps.
   function automatic logic [ALC_STATE_W-1:0] neighbour(input logic [ALC_STATE_W-1:0] s,
                                                        input logic [1:0] slot);
     logic bit_b;
@@ -97,34 +92,39 @@ module alc_acs
     return {s[1] ^ bit_b, s[0] ^ bit_b, bit_x};
   endfunction
 
+  // The 16 distinct branch metrics (input z, parity index p) are formed once,
+  // and every candidate picks its own through the per-job trellis table.
   logic                                                    stage2_valid_q;
+  logic [     NumInputs-1:0][ALC_APR_W-1:0]                prior;
+  logic [     NumInputs-1:0][NumInputs-1:0][ALC_APR_W-1:0] distinct;
   logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_d;
   logic [ALC_NUM_STATES-1:0][NumInputs-1:0][ALC_APR_W-1:0] gamma_q;
 
   always_comb begin
-    logic [ALC_STATE_W-1:0] from;
-    logic                   to_first;
-    logic [            1:0] couple;
+    alc_branch_t            branch;
+    logic [ALC_STATE_W-1:0] source;
     logic                   bit_b;
-    logic                   bit_y;
-    logic                   bit_w;
-    logic                   feedback;
+    logic                   bit_t;
+
+    for (int z = 0; z < NumInputs; z++) begin
+      prior[z] = apr_t'(apr_q[z]) + apr_t'(sys_t'(sys_q[z]));
+      for (int p = 0; p < NumInputs; p++) begin
+        distinct[z][p] = apr_t'(prior[z]) + apr_t'(par_t'(par_q[p]));
+      end
+    end
 
     for (int s = 0; s < ALC_NUM_STATES; s++) begin
       for (int c = 0; c < NumInputs; c++) begin
         bit_b = c[1];
         if (BACKWARD) begin
-          from     = ALC_STATE_W'(s);
-          to_first = c[0];
+          source = ALC_STATE_W'(s);
+          bit_t  = c[0];
         end else begin
-          from     = neighbour(ALC_STATE_W'(s), 2'(c));
-          to_first = s[2];
+          source = neighbour(ALC_STATE_W'(s), 2'(c));
+          bit_t  = s[2];
         end
-        feedback = (fb_taps_i[0] & from[2]) ^ (fb_taps_i[1] & from[1]) ^ (fb_taps_i[2] & from[0]);
-        couple = {to_first ^ bit_b ^ feedback, bit_b};
-        bit_y = alc_parity(from, couple, fb_taps_i, y_taps_i);
-        bit_w = alc_parity(from, couple, fb_taps_i, w_taps_i);
-        gamma_d[s][c] = gamma_t'(apr_q[couple]) + gamma_t'(sum_t'(chan_q[couple][{bit_y, bit_w}]));
+        branch        = trellis_i[source][bit_b][bit_t];
+        gamma_d[s][c] = distinct[{branch.a, bit_b}][{branch.y, branch.w}];
       end
     end
   end
@@ -143,6 +143,26 @@ module alc_acs
     end
   end
 
+  // The backward recursion hands its couple and parity terms to alc_ext,
+  // which needs them in the cycle the step is applied here.
+  if (SHARE_TERMS) begin : g_share
+    logic [NumInputs-1:0][ALC_APR_W-1:0] prior_q;
+    logic [NumInputs-1:0][ ParWidth-1:0] par2_q;
+
+    always_ff @(posedge clk_i) begin
+      if (stage1_valid_q) begin
+        prior_q <= prior;
+        par2_q  <= par_q;
+      end
+    end
+
+    assign prior_o = prior_q;
+    assign par_o   = par2_q;
+  end else begin : g_no_share
+    assign prior_o = '0;
+    assign par_o   = '0;
+  end
+
   // ==========================================================================
   // Recursion loop: add, compare, select
   // ==========================================================================
@@ -159,7 +179,7 @@ module alc_acs
     for (int s = 0; s < ALC_NUM_STATES; s++) begin
       for (int c = 0; c < NumInputs; c++) begin
         cand[s][c] = metrics_q[neighbour(ALC_STATE_W'(s), 2'(c))] +
-            ALC_METRIC_W'(signed'(gamma_q[s][c]));
+            metric_t'(apr_t'(gamma_q[s][c]));
       end
 
       for (int c = 0; c < NumInputs; c++) begin

@@ -84,19 +84,22 @@ make target that measured it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
-| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,857 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
+| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,800 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 6-bit LLRs | 10,887 and 10,858 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 1/3 with W = 64 | 11,184 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 865 first, 801 later | 872, 808 | `make test-core` |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 161 and 179 first, 97 and 113 later | 168 and 184 first, 104 and 120 later | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32, rates 4/5 and 6/7 | 0.13 and 0.12 dB | 0.15 dB | `make accuracy` |
 | same, 6-bit, W = 64 | 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding | 1.0 beat per clock | 1.0 | `make test-dma` |
-| standard cells, two-core 512-couple layout build | 303,471 | about 60,000 | `make pnr-synth` |
+| AXI read rate of one client alone, 200-cycle latency | 1.0 beat per clock | 1.0 | `make test-dma` |
+| standard cells, two-core 512-couple layout build | 284,967 | about 60,000 | `make pnr-synth` |
+| standard cells of the shared units at two cores: alc_jobq, alc_csr, alc_dma and the alc_top glue | 33,447 (18,713, 6,337, 8,370 and 27) | at most 25,000 | `make pnr-synth` |
 | line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
-| proofs: alc_dma delivery, order and limits | bounded, depths 12 to 14 | | `make formal` |
+| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
@@ -110,19 +113,16 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 
 | item | reason |
 | --- | --- |
-| layout build over its cell budget | 303,471 cells against about 60,000, mostly the SISO (55,524 per slice), the core control with its CRC pass and the descriptor buffers of the job queue; `make pnr` has not been run |
+| layout build over its cell budget | 284,967 cells against about 60,000, mostly the SISO (55,524 per slice) and the core control with its CRC pass; `make pnr` has not been run |
+| shared units over their cell budget | 33,447 cells against 25,000. The job queue keeps two whole job contexts of 839 bits in flops (the job in validation and the one waiting for a core, which a lower ring can overtake), and alc_dma alone has 8,370 cells |
 | setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
 | `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
-| DMA proofs bounded only | the alc_dma read and write proofs of `make formal` are bounded at depths 12 to 14, too shallow to reach the 16-read and 8-write limits |
+| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | watchdog pauses not tested directly | the pause states are asserted in alc_slice, but no test holds a job in them; a LOADING job waiting for the loader is counted |
-| ABORT_DONE before the last records land | ABORT_DONE is set when the aborted ring's last record has been handed to the job queue, and that record may reach memory after it |
-| one read client reaches 0.5 beat per clock | alc_dma keeps one output register per client; two or more clients reach 1.0 |
-| a granted writer that delays its first beat holds the write path | the client contract forbids it, but only gaps after the first beat are asserted |
 | replica throughput not measured | no test runs the throughput point with several replicas |
-| small-N first half-iterations | with N = 48 and a 64-couple prologue the first half-iteration takes 193 cycles, above N + W + Lp + 24, because the acquisition waits for position Lp - 1 |
 | random profiles use feedback taps 101 and 110 only | other tap sets give no valid circulation row for the random N drawn |
 | WRITE_ERR record words 2 and 3 | the testbench does not check them |
 | coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
-| job-queue proofs partial | exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records; the job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle; the two-core bound was undecided |
+| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond 17 takes about a minute even with one core and one ring. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay of `make formal`. The job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle, and the two-core bound was undecided. |
 | mutant row 17 waived without a proof | it is equivalent by reasoning (alc_derm rewrites the quotient before reading it), but eqy or mcy has not proved it |
 | CI time | the full test command takes about 45 minutes on 8 cores, over the half-hour aim, mostly in `make mutants` |
