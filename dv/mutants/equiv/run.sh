@@ -43,8 +43,9 @@ diff "$out/gold/alc_derm.sv" "$out/gate/alc_derm.sv" || true
 # Proofs
 # ----------------------------------------------------------------------------
 
-# eqy proves every partition but the one of values_q, whose equivalence
-# depends on the reachable states of the divider. The sby proof closes it.
+# eqy proves every partition but the one of values_step, the term that
+# reads quot_q, whose equivalence depends on the reachable states of the
+# divider. The sby proof closes it.
 cd "$out"
 cp "$here/row17.eqy" "$here/row17_written.sv" "$here/row17_written.sby" .
 timeout 1800 eqy -f -j 2 row17.eqy > eqy.log 2>&1 || true
@@ -52,7 +53,7 @@ timeout 900 sby -f row17_written.sby > sby.log 2>&1 || true
 grep -E 'Failed to prove|DONE' eqy.log sby.log | sed 's/ [0-9:]* \[/ [/'
 
 open=$(grep -c 'Failed to prove equivalence of partition' eqy.log || true)
-if [[ $open -eq 1 ]] && grep -q 'partition alc_derm.values_q$' eqy.log &&
+if [[ $open -eq 1 ]] && grep -qE 'Failed to prove equivalence of partition alc_derm\.values_step$' eqy.log &&
    [[ $(grep -c 'DONE (PASS' sby.log) -eq 2 ]]; then
   echo "PASS mutants-equiv: row 17 is equivalent"
 else
