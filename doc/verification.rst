@@ -295,7 +295,7 @@ make elab                  130
 make formal              1,796  the jobq proof reached its 900 s limit (FAIL)
 make coverage            1,228  1,217 to build the unit testbenches, 11 to run
                                 them and merge, top-level runs reused
-make mutants                    not yet measured on the table as merged
+make mutants             1,641  30 rows, two at once, after the merge
 ====================  ========  ================================================
 
 make test took 3,055 s in these runs. The jobq proof of make formal ran
@@ -315,13 +315,56 @@ target.
 Row 17 sets quot_q to all ones instead of zero when alc_derm takes a job.
 It is waived because it is equivalent, and make mutants-equiv proves it on
 copies under build/mutants/equiv. eqy compares the original and the mutated
-alc_derm with every signal matched by name except quot_q. It proves 636 of
-the 637 partitions. The remaining partition (values_q) cannot be proved
-there, because its equivalence depends on the states the divider can reach
-and eqy treats the matched state_q and step_q as free inputs. An SBY proof
+alc_derm with every signal matched by name except quot_q. It proves 703 of
+the 704 partitions. The remaining partition (values_step, the term of the
+multiplication that reads quot_q) cannot be proved there, because its
+equivalence depends on the states the divider can reach and eqy treats the
+matched state_q and step_q as free inputs. An SBY proof
 (abc pdr, from reset) closes it: whenever alc_derm is in ST_MUL, the one
 state that reads quot_q, every quotient bit has been written in ST_DIV since
 the job was taken, so the value loaded in ST_IDLE is never read. A cover
 run shows that ST_MUL is reached with a nonzero quotient, so the assertion
 is not vacuous. The target fails unless eqy leaves only that partition open
 and both SBY tasks pass.
+
+The results of the table as merged are given below, as make mutants
+measured them. Rows 9, 35 and 36 left the table because their lines were
+gone after the merge, and rows 38 to 40 were drawn in their place. Rows 11
+and 17 matched a reset assignment nearer their recorded line after the
+merge, so their line numbers were moved to the assignments they were drawn
+from and the two rows were run again. Every enabled row is killed.
+
+====  ===========================  ============  ========  ========
+Row   Line                         Test          Status    Result
+====  ===========================  ============  ========  ========
+1     alc_siso.sv:578              test-siso     enabled   killed
+2     alc_jobq_fetch.sv:496        test-ctrl     enabled   killed
+3     alc_siso.sv:267              test-siso     enabled   killed
+4     alc_csr.sv:379               test-ctrl     enabled   killed
+5     alc_enc_acc.sv:275           test-slice    enabled   killed
+6     alc_rem.sv:54                test-ctrl     enabled   killed
+7     alc_csr.sv:548               test-ctrl     enabled   killed
+8     alc_core_ctrl.sv:370         test-core     enabled   killed
+10    alc_derm.sv:823              test-slice    enabled   killed
+11    alc_enc.sv:219               test-slice    enabled   killed
+13    alc_derm.sv:361              test-mutkill  enabled   killed
+15    alc_ext.sv:145               test-siso     enabled   killed
+16    alc_csr.sv:200               test-ctrl     enabled   killed
+17    alc_derm.sv:199              test-slice    waived    survived
+18    alc_jobq_fetch.sv:78         test-ctrl     enabled   killed
+22    alc_derm.sv:388              test-slice    enabled   killed
+23    alc_derm.sv:398              test-mutkill  enabled   killed
+24    alc_core.sv:437              test-core     enabled   killed
+25    alc_enc_acc.sv:193           test-slice    enabled   killed
+26    alc_jobq_fetch.sv:204        test-ctrl     enabled   killed
+27    alc_dma_rd.sv:221            test-dma      enabled   killed
+28    alc_jobq_fetch.sv:80         test-ctrl     enabled   killed
+30    alc_perm.sv:66               test-core     enabled   killed
+32    alc_jobq_valid.sv:150        test-ctrl     enabled   killed
+33    alc_derm.sv:362              test-slice    enabled   killed
+34    alc_jobq_valid.sv:155        test-ctrl     enabled   killed
+37    alc_derm.sv:391              test-slice    enabled   killed
+38    alc_core_ctrl.sv:331         test-core     enabled   killed
+39    alc_core_fetch.sv:232        test-core     enabled   killed
+40    alc_jobq_valid.sv:331        test-ctrl     enabled   killed
+====  ===========================  ============  ========  ========
