@@ -49,6 +49,8 @@ module alc_jobq_cmpl
   localparam int unsigned NumSources = NUM_CORES + 1;
   localparam int unsigned SourceWidth = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned RecordShift = $clog2(ALC_RECORD_BYTES);
+  localparam int unsigned ReservedWidth = 13;
+  localparam int unsigned StoredWidth = $bits(alc_record_t) - ReservedWidth;
 
   // ==========================================================================
   // Arrival order
@@ -64,6 +66,8 @@ module alc_jobq_cmpl
   logic                          head_valid;
   logic                          pop;
   alc_record_t                   head;
+  logic        [StoredWidth-1:0] granted_stored;
+  logic        [StoredWidth-1:0] head_stored;
 
   // no record is taken while the queue is in reset
   logic                          live_q;
@@ -99,22 +103,51 @@ module alc_jobq_cmpl
     end
   end
 
+  // The reserved record bits are zero from every source, so they are not
+  // stored in the queue.
+  assign granted_stored = {
+    granted.crc_value,
+    granted.chan_errors,
+    granted.crc_checked,
+    granted.enc_end_err,
+    granted.crc_pass,
+    granted.half_iters,
+    granted.slot,
+    granted.ring,
+    granted.status,
+    granted.tag
+  };
+
+  always_comb begin
+    head = '0;
+    {head.crc_value,
+     head.chan_errors,
+     head.crc_checked,
+     head.enc_end_err,
+     head.crc_pass,
+     head.half_iters,
+     head.slot,
+     head.ring,
+     head.status,
+     head.tag} = head_stored;
+  end
+
   assign push          = live_q && grant_valid && fifo_in_ready;
   assign rec_ready_o   = source_grant[NUM_CORES-1:0] & {NUM_CORES{live_q && fifo_in_ready}};
   assign local_ready_o = source_grant[NUM_CORES] && live_q && fifo_in_ready;
 
   alc_fifo #(
-      .WIDTH($bits(alc_record_t)),
+      .WIDTH(StoredWidth),
       .DEPTH(REC_DEPTH)
   ) u_rec_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (push),
       .in_ready_o (fifo_in_ready),
-      .in_data_i  (granted),
+      .in_data_i  (granted_stored),
       .out_valid_o(head_valid),
       .out_ready_i(pop),
-      .out_data_o (head),
+      .out_data_o (head_stored),
       // verilator lint_off PINCONNECTEMPTY
       // occupancy is not needed beside the ready flag
       .count_o    ()
@@ -246,5 +279,10 @@ module alc_jobq_cmpl
   `ALC_ASSERT_IMPLY(a_cmpl_write_room, wr_req_valid_o, head_valid)
   `ALC_ASSERT_IMPLY(a_cmpl_rec_hold, push, source_valid[grant_index])
   `ALC_ASSERT_IMPLY(a_cmpl_no_write_on_error, state_q != C_IDLE, !cwerr_q)
+
+  // the queue drops these bits
+  logic unused_bits;
+  assign unused_bits = ^{granted.reserved2b, granted.reserved2a, granted.reserved2,
+                         granted.reserved1};
 
 endmodule
