@@ -16,7 +16,7 @@ cover: depth 18
 bound: mode prove
 bound_cover: mode cover
 bound_cover: depth 12
-timeout 400
+timeout 900
 
 [engines]
 once: smtbmc bitwuzla

@@ -4,6 +4,9 @@
 
 .PHONY: formal
 
+# The proofs run side by side, each with two engines, and are judged after
+# all have ended.
+
 # yosys-slang has no $onehot0, so the formal copy of the RTL spells it out
 # with an equivalent expression. Nothing else in the copy changes. The sby
 # files name the copy by its path under build/formal.
@@ -16,14 +19,18 @@ formal:
 	done; \
 	fail=0; \
 	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq; do \
-	  start=$$(date +%s); \
-	  if TMPDIR=/tmp timeout 900 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby \
-	      > $$out/$$p.log 2>&1 && grep -q 'DONE (PASS' $$out/$$p.log \
+	  ( start=$$(date +%s); \
+	    TMPDIR=/tmp timeout 1000 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby > $$out/$$p.log 2>&1; \
+	    echo "$$(( $$(date +%s) - start ))" > $$out/$$p.time ) & \
+	done; \
+	wait; \
+	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq; do \
+	  if grep -q 'DONE (PASS' $$out/$$p.log \
 	     && ! grep -qE 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' $$out/$$p.log; then \
-	    echo "PASS formal $$p ($$(( $$(date +%s) - start )) s)"; \
+	    echo "PASS formal $$p ($$(cat $$out/$$p.time) s)"; \
 	  else \
 	    grep -E 'failed|ERROR|UNKNOWN|TIMEOUT|rror:' $$out/$$p.log | tail -n 8; \
-	    echo "FAIL formal $$p ($$(( $$(date +%s) - start )) s)"; fail=1; \
+	    echo "FAIL formal $$p ($$(cat $$out/$$p.time 2>/dev/null) s)"; fail=1; \
 	  fi; \
 	done; \
 	for t in fifo rr_arb core_ctrl dma_rd dma_wr jobq; do \
