@@ -51,8 +51,10 @@ record, outcomes), `doc/decoder.rst` (arithmetic and schedule) and
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, gcc and
-Python 3 with NumPy. The test command is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+gcc, ccache and Python 3 with NumPy. The synthesis and layout targets also
+need the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`, OpenSTA and
+Icarus Verilog. The test command, which CI runs through `.ci/run`, is
 
 ```
 make lint test elab formal coverage mutants
@@ -61,49 +63,59 @@ make lint test elab formal coverage mutants
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, layout and small builds |
-| `make test` | every self-checking unit and top-level test, then one summary line |
+| `make test` | every self-checking unit and top-level test, the 16-core test and the throughput and latency runs, then one summary line |
 | `make elab` | Yosys elaboration of every build, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, each property replayed as SVA in Verilator |
-| `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover points |
+| `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover groups |
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
-| `make test-top-full` | the 16-core, 2,048-couple top-level test |
-| `make perf-top` | throughput and latency at the 16-core build |
-| `make accuracy-probe` | early accuracy probe through the C model |
-| `make synth`, `make pnr` | synthesis of the full build, layout of the two-core build |
-| `make pnr-synth` | the flow's synthesis of the two-core build, for cell counts |
+| `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`) |
+| `make mutants-equiv` | the equivalence proof of the waived mutant row (eqy and sby), outside CI |
+| `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
+| `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with cells per unit against the budgets |
+| `make timing-layout`, `make timing-slice` | OpenSTA at the slow corner on those netlists, no wires, ideal clock |
+| `make synth` | the 16-core build, the slice synthesized once and the top read with it as a black box, cells, macros and timing |
+| `make pnr`, `make pnr-check` | layout of the two-core build with the slice hardened as a block, and the check of its reports |
+| `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under one top-level test |
 
 The builds are listed in `rtl/alc_full.f` (16 cores, 2,048 couples),
 `rtl/alc_layout.f` (2 cores, 512 couples) and `rtl/alc_small.f` (4 cores,
-512 couples).
+512 couples). The layout config is `syn/config.mk`, the slice block config
+`syn/alc_slice/config.mk` and the 16-core configs are in `syn/full`, all
+with `syn/constraint.sdc`.
 
 ## Results
 
 The figures below were measured on the design as committed. Each names the
-make target that measured it.
+make target that measured it. Cell counts are from the flow's hierarchical
+synthesis to ASAP7 cells, before placement.
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
 | same with two and four replicas | 989.6 and 594.8 Mbit/s | none | `make perf-top` |
-| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,800 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs | 10,887 and 10,858 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 1/3 with W = 64 | 11,184 cycles | 11,500 cycles | `make perf-top` |
+| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,851 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 865 first, 801 later | 872, 808 | `make test-core` |
 | cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 161 and 179 first, 97 and 113 later | 168 and 184 first, 104 and 120 later | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32, rates 4/5 and 6/7 | 0.13 and 0.12 dB | 0.15 dB | `make accuracy` |
 | same, 6-bit, W = 64 | 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
-| AXI read rate, 200-cycle latency, 16 bursts outstanding | 1.0 beat per clock | 1.0 | `make test-dma` |
-| AXI read rate of one client alone, 200-cycle latency | 1.0 beat per clock | 1.0 | `make test-dma` |
-| standard cells, two-core 512-couple layout build | 284,967 | about 60,000 | `make pnr-synth` |
-| standard cells of the shared units at two cores: alc_jobq, alc_csr, alc_dma and the alc_top glue | 33,447 (18,713, 6,337, 8,370 and 27) | at most 25,000 | `make pnr-synth` |
-| line and branch coverage, merged unit and top-level tests | 99.5% lines, 99.2% branches, 22 of 22 cover points | 90% | `make coverage` |
+| AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
+| cells of one alc_slice, 512 couples | 82,892 (mean of two) | at most 60,000 | `make pnr-synth` |
+| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 35,211 (18,481, 10,366, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 200,995 cells, 83 macros | | `make pnr-synth` |
+| worst setup slack, two-core build, slow corner, unbuffered netlist | -938.0 ps, 264 of 29,110 endpoints failing | 0 | `make timing-layout` |
+| cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner, unbuffered netlist | -3,490.9 ps, 4,348 of 193,894 endpoints failing | 0 | `make synth` |
+| gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
+COVERAGE_ROWS
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
-| mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
+MUTANT_ROWS
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -112,14 +124,24 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 
 ## Known issues
 
+Each item below is a missed target, an unfinished check or a weakness that
+is known. None of them corrupts data or hangs the block in the tests run.
+
 | item | reason |
 | --- | --- |
-| layout build over its cell budget | 284,967 cells against about 60,000, mostly the SISO (55,524 per slice) and the core control with its CRC pass; `make pnr` has not been run |
-| shared units over their cell budget | 33,447 cells against 25,000. The job queue keeps two whole job contexts of 839 bits in flops (the job in validation and the one waiting for a core, which a lower ring can overtake), and alc_dma alone has 8,370 cells |
-| setup timing not met | the first estimate on the `make pnr-synth` netlist by `syn/report_timing.tcl` (no wires, ideal clock) shows -391.6 ps at the slow corner, all in the CRC early-stop pass (alc_core_crc into alc_crc); then -106 ps into the decision RAM banks |
-| `make synth` not yet run from `rtl/alc_full.f` | the same script on an equivalent file list gave 1,275,524 generic gates and 4,997,376 memory bits in 52 minutes |
-| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached only in their Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
-| coverage counts procedural code only | Verilator puts no point on continuous assigns, toggle coverage is not measured, and the cover points are log matches and line counts rather than SVA covers |
-| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond 17 takes about a minute even with one core and one ring. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay of `make formal`. The job cycle bound (40 cycles from dispatch to record write) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle, and the two-core bound was undecided. |
-| mutant row 17 waived without a proof | it is equivalent by reasoning (alc_derm rewrites the quotient before reading it), but eqy or mcy has not proved it |
-| CI time | the full test command takes about 45 minutes on 8 cores, over the half-hour aim, mostly in `make mutants` |
+| slice over its cell budget | 82,892 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after two rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,473 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,213), alc_core_ctrl (10,044: two stored job contexts and three context ports that still carry the whole context type with unread fields at zero) and alc_derm (9,927). Narrowing the context ports to per-port types is the next lever |
+| shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
+| layout not run | `make pnr` is set up with the slice hardened as a block but has not been run, because one slice is above the 60,000 cells that fit the memory of a layout run here. Only the floorplan of an earlier, larger slice was tried (`make pnr-slice-floorplan`) |
+| setup timing not met on the unbuffered netlists | TIMING_ROW |
+| decision RAM shape at 2,048 couples | the interleaved-order decision RAM is two bits wide, so at 2,048 couples it takes 64 register-file tiles per half and most of the 659 macros of `make synth`. A row organisation with a write mask, as the natural-order RAM has, would need one tile |
+| gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of the 300,000-cell netlist, so the netlist has not passed a scoreboard test |
+| `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
+| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
+| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond takes about a minute. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
+| two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
+| CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
+| four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
+| coverage gaps | Verilator puts no point on continuous assigns, toggle coverage is not measured, and six cover points are still matched in test logs because no port shows them. The coverage run does not include the abortdone and late_write unit tests |
+| data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
+| hold before clock tree | the fast corner shows -12.3 ps hold on the slice with an ideal clock, not yet analysed |
+| CI time | CI_ROW |
