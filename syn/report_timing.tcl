@@ -1,5 +1,5 @@
 # ============================================================================
-# report_timing.tcl : OpenSTA setup timing of a netlist per unit
+# report_timing.tcl : setup timing per unit, before and after buffering
 # ============================================================================
 
 proc env_or {name default} {
@@ -13,13 +13,18 @@ set top        $::env(STA_TOP)
 set netlists   $::env(STA_NETLISTS)
 set libraries  $::env(STA_LIBS)
 set sdc_file   $::env(STA_SDC)
-set path_count [env_or STA_PATHS 20]
+set lefs       $::env(STA_LEFS)
+set dont_use   [env_or STA_DONT_USE ""]
+set path_count [env_or STA_PATHS 10]
 set report     [env_or STA_REPORT ""]
 
 # ----------------------------------------------------------------------------
 # Read and link
 # ----------------------------------------------------------------------------
 
+foreach lef $lefs {
+  read_lef $lef
+}
 foreach library $libraries {
   read_liberty $library
 }
@@ -37,8 +42,11 @@ foreach netlist $netlists {
   }
   read_verilog $netlist
 }
-link_design $top
+link_design -hier $top
 read_sdc $sdc_file
+if {$dont_use ne ""} {
+  set_dont_use $dont_use
+}
 
 # The reset nets are unbuffered before placement, so recovery and removal
 # checks and the paths that start at the reset synchronizer are left to the
@@ -131,127 +139,136 @@ proc rule {} {
 }
 
 # ----------------------------------------------------------------------------
-# Summary
+# Report of one netlist state
 # ----------------------------------------------------------------------------
 
-set worst [find_timing_paths -path_delay max -group_path_count 1]
-if {[llength $worst] == 0} {
-  error "sta: no constrained setup path in $top"
-}
-set worst_slack [get_property [lindex $worst 0] slack]
-set endpoints [find_timing_paths -path_delay max -group_path_count 1000000 \
-  -endpoint_path_count 1 -sort_by_slack]
+proc report_stage {stage} {
+  global top path_count reset_sources
 
-set failing 0
-set total_negative 0.0
-foreach path_end $endpoints {
-  set slack [get_property $path_end slack]
-  if {$slack < 0} {
-    incr failing
-    set total_negative [expr {$total_negative + $slack}]
+  set worst [find_timing_paths -path_delay max -group_path_count 1]
+  if {[llength $worst] == 0} {
+    error "sta: no constrained setup path in $top"
   }
-}
+  set worst_slack [get_property [lindex $worst 0] slack]
+  set endpoints [find_timing_paths -path_delay max -group_path_count 1000000 \
+    -endpoint_path_count 1 -sort_by_slack]
 
-emit "summary"
-rule
-emit [format "%-28s %s" design $top]
-emit [format "%-28s %s" clock_period_ps [get_property [get_clocks clk_i] period]]
-emit [format "%-28s %.1f" worst_setup_slack_ps $worst_slack]
-emit [format "%-28s %.1f" total_negative_slack_ps $total_negative]
-emit [format "%-28s %d" failing_endpoints $failing]
-emit [format "%-28s %d" timed_endpoints [llength $endpoints]]
-emit [format "%-28s %d" reset_sources_cut [llength $reset_sources]]
-rule
-
-# ----------------------------------------------------------------------------
-# Worst paths, one per endpoint
-# ----------------------------------------------------------------------------
-
-emit ""
-emit "worst paths"
-rule
-emit [format "%4s %9s %6s  %s" rank slack levels "start > end, units crossed"]
-rule
-set rank 0
-foreach path_end [lrange $endpoints 0 [expr {$path_count - 1}]] {
-  incr rank
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  emit [format "%4d %9.1f %6d  %s" $rank [get_property $path_end slack] \
-    [expr {[llength $points] / 2}] "$start > $end"]
-  emit [format "%22s units: %s" "" [join [path_units $points] " > "]]
-}
-rule
-
-# ----------------------------------------------------------------------------
-# Worst slack per endpoint unit
-# ----------------------------------------------------------------------------
-
-set per_unit [dict create]
-foreach path_end $endpoints {
-  set end_unit [pin_unit [get_full_name [get_property $path_end endpoint]]]
-  if {[dict exists $per_unit $end_unit]} {
-    dict with per_unit $end_unit {
-      incr endpoint_count
+  set failing 0
+  set total_negative 0.0
+  foreach path_end $endpoints {
+    set slack [get_property $path_end slack]
+    if {$slack < 0} {
+      incr failing
+      set total_negative [expr {$total_negative + $slack}]
     }
-    continue
   }
-  set points [get_property $path_end points]
-  set start_unit [pin_unit [get_full_name [get_property [lindex $points 0] pin]]]
-  dict set per_unit $end_unit [dict create slack [get_property $path_end slack] \
-    start $start_unit endpoint_count 1 crossed [path_units $points]]
+
+  emit "summary $stage"
+  rule
+  emit [format "%-28s %s" design $top]
+  emit [format "%-28s %s" clock_period_ps [get_property [get_clocks clk_i] period]]
+  emit [format "%-28s %.1f" worst_setup_slack_ps $worst_slack]
+  emit [format "%-28s %.1f" total_negative_slack_ps $total_negative]
+  emit [format "%-28s %d" failing_endpoints $failing]
+  emit [format "%-28s %d" timed_endpoints [llength $endpoints]]
+  emit [format "%-28s %d" reset_sources_cut [llength $reset_sources]]
+  rule
+
+  emit ""
+
+  # worst paths
+  emit "worst paths $stage"
+  rule
+  emit [format "%4s %9s %6s  %s" rank slack levels "start > end, units crossed"]
+  rule
+  set rank 0
+  foreach path_end [lrange $endpoints 0 [expr {$path_count - 1}]] {
+    incr rank
+    set points [get_property $path_end points]
+    set start [get_full_name [get_property [lindex $points 0] pin]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    emit [format "%4d %9.1f %6d  %s" $rank [get_property $path_end slack] \
+      [expr {[llength $points] / 2}] "$start > $end"]
+    emit [format "%22s units: %s" "" [join [path_units $points] " > "]]
+  }
+  rule
+
+  # slack per unit
+  set per_unit [dict create]
+  foreach path_end $endpoints {
+    set end_unit [pin_unit [get_full_name [get_property $path_end endpoint]]]
+    if {[dict exists $per_unit $end_unit]} {
+      dict with per_unit $end_unit {
+        incr endpoint_count
+      }
+      continue
+    }
+    set points [get_property $path_end points]
+    set start_unit [pin_unit [get_full_name [get_property [lindex $points 0] pin]]]
+    dict set per_unit $end_unit [dict create slack [get_property $path_end slack] \
+      start $start_unit endpoint_count 1 crossed [path_units $points]]
+  }
+
+  emit ""
+  emit "worst slack per endpoint unit $stage"
+  rule
+  emit [format "%9s %9s  %-56s %s" slack endpoints "endpoint unit" "start unit"]
+  rule
+  foreach unit [dict keys $per_unit] {
+    dict with per_unit $unit {
+      emit [format "%9.1f %9d  %-56s %s" $slack $endpoint_count $unit $start]
+    }
+  }
+  rule
+
+  emit ""
+
+  # units of failing paths
+  emit "units crossed by the worst path into each failing unit $stage"
+  rule
+  dict for {unit record} $per_unit {
+    if {[dict get $record slack] >= 0} {
+      break
+    }
+    emit [format "%9.1f  %s" [dict get $record slack] [join [dict get $record crossed] " > "]]
+  }
+  rule
+
+  # slack per module
+  set per_module [dict create]
+  dict for {unit record} $per_unit {
+    set module [unit_module $unit]
+    set slack [dict get $record slack]
+    if {![dict exists $per_module $module] || $slack < [dict get $per_module $module]} {
+      dict set per_module $module $slack
+    }
+  }
+
+  emit ""
+  emit "worst slack per module $stage"
+  rule
+  emit [format "%-28s %9s" module slack]
+  rule
+  foreach module [lsort [dict keys $per_module]] {
+    emit [format "%-28s %9.1f" $module [dict get $per_module $module]]
+  }
+  rule
 }
 
+# ----------------------------------------------------------------------------
+# As synthesized, then buffered
+# ----------------------------------------------------------------------------
+
+emit "setup timing of $top at the slow corner, ideal clock, no wire parasitics"
+emit "as synthesized: the yosys netlist, high-fanout nets driven by one cell"
+emit "after repair_design: buffered and resized for slew, capacitance and fanout"
+emit "as placement starts, with no timing repair and no clock change"
 emit ""
-emit "worst slack per endpoint unit"
-rule
-emit [format "%9s %9s  %-56s %s" slack endpoints "endpoint unit" "start unit"]
-rule
-foreach unit [dict keys $per_unit] {
-  dict with per_unit $unit {
-    emit [format "%9.1f %9d  %-56s %s" $slack $endpoint_count $unit $start]
-  }
-}
-rule
+report_stage "as synthesized"
 
-# ----------------------------------------------------------------------------
-# Units crossed by failing paths
-# ----------------------------------------------------------------------------
-
+repair_design
 emit ""
-emit "units crossed by the worst path into each failing unit"
-rule
-dict for {unit record} $per_unit {
-  if {[dict get $record slack] >= 0} {
-    break
-  }
-  emit [format "%9.1f  %s" [dict get $record slack] [join [dict get $record crossed] " > "]]
-}
-rule
-
-# ----------------------------------------------------------------------------
-# Worst slack per module
-# ----------------------------------------------------------------------------
-
-set per_module [dict create]
-dict for {unit record} $per_unit {
-  set module [unit_module $unit]
-  set slack [dict get $record slack]
-  if {![dict exists $per_module $module] || $slack < [dict get $per_module $module]} {
-    dict set per_module $module $slack
-  }
-}
-
-emit ""
-emit "worst slack per module"
-rule
-emit [format "%-28s %9s" module slack]
-rule
-foreach module [lsort [dict keys $per_module]] {
-  emit [format "%-28s %9.1f" $module [dict get $per_module $module]]
-}
-rule
+report_stage "after repair_design"
 
 if {$output ne {}} {
   close $output

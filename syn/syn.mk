@@ -5,7 +5,7 @@
 SYN_BUILD      := $(abspath $(BUILD))
 SYN_FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 SYN_PYTHON     ?= python3
-STA            ?= sta
+OPENROAD       ?= openroad
 
 SYN_LAYOUT_CFG := $(CURDIR)/syn/config.mk
 SYN_SLICE_CFG  := $(CURDIR)/syn/alc_slice/config.mk
@@ -42,21 +42,29 @@ define syn_flow
 	  { tail -n 40 $(1)/$(notdir $(3)).log; exit 1; }
 endef
 
-# Prints the liberty files of one corner of a config.
-syn_libs = $$($(SYN_FLOW) -s DESIGN_CONFIG=$(1) $(3) print-$(2)_LIB_FILES | sed 's/^[A-Z_]*: //')
+# Prints one variable of a config.
+syn_var = $$($(SYN_FLOW) -s DESIGN_CONFIG=$(1) $(3) print-$(2) | sed 's/^[A-Z_]*: //')
 
 # ----------------------------------------------------------------------------
 # Timing of a netlist at the slow corner
 # ----------------------------------------------------------------------------
 
-# $(1) top, $(2) netlists, $(3) config for the liberty files, $(4) report,
+# The netlist is timed as synthesized and again after repair_design has
+# buffered and resized it, which is the netlist placement starts from.
+# $(1) top, $(2) netlists, $(3) config for the libraries, $(4) report,
 # $(5) extra variables of the config
 define syn_timing
-	@echo "timing: $(1) at WC"
-	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_LIBS="$(call syn_libs,$(3),WC,$(5))" \
-	  STA_SDC=$(CURDIR)/syn/constraint.sdc STA_REPORT=$(4) \
-	  $(STA) -no_init -no_splash -exit syn/report_timing.tcl > $(basename $(4)).log 2>&1 || \
+	@echo "timing: $(1) at WC, as synthesized and after repair_design"
+	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_SDC=$(CURDIR)/syn/constraint.sdc STA_REPORT=$(4) \
+	  STA_LIBS="$(call syn_var,$(3),WC_LIB_FILES,$(5))" \
+	  STA_LEFS="$(call syn_var,$(3),TECH_LEF,$(5)) $(call syn_var,$(3),SC_LEF,$(5)) $(call syn_var,$(3),ADDITIONAL_LEFS,$(5))" \
+	  STA_DONT_USE="$(call syn_var,$(3),DONT_USE_CELLS,$(5))" \
+	  $(OPENROAD) -no_init -no_splash -exit syn/report_timing.tcl > $(basename $(4)).log 2>&1 || \
 	  { tail -n 20 $(basename $(4)).log; exit 1; }
+	@for section in "summary as synthesized" "summary after repair_design" \
+	    "worst paths after repair_design" "worst slack per module after repair_design"; do \
+	  grep -q "^$$section$$" $(4) || { echo "timing: section '$$section' missing in $(4)"; exit 1; }; \
+	done
 	@sed -n '/^summary/,/^$$/p' $(4)
 endef
 
@@ -111,10 +119,10 @@ synth-report:
 	@{ sed -n '/^summary/,/^$$/p' $(SYN_FULL_DIR)/cells.txt; \
 	   sed -n '/^summary/,/^$$/p' $(SYN_FULL_DIR)/timing.txt; } > $(SYN_FULL_DIR)/summary.txt
 	@grep -q '^macros ' $(SYN_FULL_DIR)/summary.txt && \
-	  grep -q '^worst_setup_slack_ps ' $(SYN_FULL_DIR)/summary.txt || \
+	  test $$(grep -c '^worst_setup_slack_ps ' $(SYN_FULL_DIR)/summary.txt) -eq 2 || \
 	  { echo "synth: a report section is missing"; exit 1; }
 	@cat $(SYN_FULL_DIR)/cells.txt
-	@sed -n '/^worst slack per module/,$$p' $(SYN_FULL_DIR)/timing.txt
+	@sed -n '/^worst slack per module after/,$$p' $(SYN_FULL_DIR)/timing.txt
 
 # ----------------------------------------------------------------------------
 # Layout, the slice hardened first
