@@ -42,15 +42,19 @@ foreach netlist $netlists {
   }
   read_verilog $netlist
 }
+
+# The design is linked with its hierarchy kept, so every pin can be named by
+# the module instance that holds it.
 link_design -hier $top
 read_sdc $sdc_file
+
+# repair_design must pick its cells from those the flow allows.
 if {$dont_use ne ""} {
   set_dont_use $dont_use
 }
 
-# The reset nets are unbuffered before placement, so recovery and removal
-# checks and the paths that start at the reset synchronizer are left to the
-# layout flow. Only data pins are timed here.
+# The reset tree is only built in layout, so recovery and removal checks and
+# the paths that start at the reset synchronizer are left to the layout flow.
 set sta_recovery_removal_checks_enabled 0
 set reset_sources [get_cells -quiet u_rst_sync/*]
 if {[llength $reset_sources] > 0} {
@@ -166,12 +170,13 @@ proc report_stage {stage} {
   emit "summary $stage"
   rule
   emit [format "%-28s %s" design $top]
-  emit [format "%-28s %s" clock_period_ps [get_property [get_clocks clk_i] period]]
+  emit [format "%-28s %.0f" clock_period_ps [get_property [get_clocks clk_i] period]]
   emit [format "%-28s %.1f" worst_setup_slack_ps $worst_slack]
   emit [format "%-28s %.1f" total_negative_slack_ps $total_negative]
   emit [format "%-28s %d" failing_endpoints $failing]
   emit [format "%-28s %d" timed_endpoints [llength $endpoints]]
   emit [format "%-28s %d" reset_sources_cut [llength $reset_sources]]
+  emit [format "%-28s %d" cell_instances [llength [[ord::get_db_block] getInsts]]]
   rule
 
   emit ""
