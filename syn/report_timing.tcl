@@ -101,6 +101,15 @@ proc pin_unit {pin_name} {
   if {![dict exists $unit_cache $parent]} {
     set module [get_property [get_cells $parent] ref_name]
     set module [lindex [split $module {$}] 0]
+
+    # In the sixteen-core build the linker names each slice module after its
+    # instance (alc_slice_g_slice\[4\].u_slice), so the instance path is
+    # taken off again.
+    set suffix "_$parent"
+    set module [string map [list "\\" ""] $module]
+    if {[string range $module end-[expr {[string length $suffix] - 1}] end] eq $suffix} {
+      set module [string range $module 0 end-[string length $suffix]]
+    }
     dict set unit_cache $parent "$module ($parent)"
   }
   return [dict get $unit_cache $parent]
