@@ -74,7 +74,7 @@ test:
 # Outside CI: synthesis, layout, accuracy probe, performance
 # ----------------------------------------------------------------------------
 
-include syn/syn.mk
+-include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -221,6 +221,29 @@ module alc_cov_core
   logic                             drained;
   logic            [ALC_HALF_W-1:0] half_limit;
   logic                             stopped;
+  alc_es_mode_e                     drain_es_mode;
+  logic           [ALC_ITER_W-1:0]  drain_iterations;
+
+  // The drain port carries only the fields the output units read, so the
+  // early-stop mode and iteration count are kept by tag from the decode port.
+  alc_es_mode_e                     es_mode_by_tag   [logic [ALC_TAG_W-1:0]];
+  logic           [ALC_ITER_W-1:0]  iterations_by_tag[logic [ALC_TAG_W-1:0]];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && hi_start_o) begin
+      es_mode_by_tag[dec_ctx_o.tag]    = dec_ctx_o.es_mode;
+      iterations_by_tag[dec_ctx_o.tag] = dec_ctx_o.iterations;
+    end
+  end
+
+  always_comb begin
+    drain_es_mode    = ALC_ES_OFF;
+    drain_iterations = '0;
+    if (es_mode_by_tag.exists(drain_ctx_o.tag)) begin
+      drain_es_mode    = es_mode_by_tag[drain_ctx_o.tag];
+      drain_iterations = iterations_by_tag[drain_ctx_o.tag];
+    end
+  end
 
   // Abort edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,8 +259,8 @@ module alc_cov_core
 
   // Early-stop outcome
   assign drained    = drain_valid_o && drain_ready_i;
-  assign half_limit = ALC_HALF_W'({drain_ctx_o.iterations, 1'b0});
-  assign stopped    = (drain_status_o == ALC_ST_OK) && (drain_ctx_o.es_mode != ALC_ES_OFF);
+  assign half_limit = ALC_HALF_W'({drain_iterations, 1'b0});
+  assign stopped    = (drain_status_o == ALC_ST_OK) && (drain_es_mode != ALC_ES_OFF);
 
   // A FREE half holds no job, so alc_slice never aborts it.
   covergroup cg_abort @(posedge clk_i iff (rst_ni && abort_rise != '0));
@@ -261,18 +284,18 @@ module alc_cov_core
   // The stability rule compares two half-iterations, so its first chance is
   // the second half-iteration.
   covergroup cg_stop @(posedge clk_i iff (rst_ni && drained && stopped));
-    cp_crc_first: coverpoint (drain_ctx_o.es_mode == ALC_ES_CRC && drain_half_iters_o == 6'd1) {
+    cp_crc_first: coverpoint (drain_es_mode == ALC_ES_CRC && drain_half_iters_o == 6'd1) {
       bins seen = {1'b1};
     }
-    cp_crc_last: coverpoint (drain_ctx_o.es_mode == ALC_ES_CRC && half_limit > 6'd1 &&
+    cp_crc_last: coverpoint (drain_es_mode == ALC_ES_CRC && half_limit > 6'd1 &&
                              drain_half_iters_o == half_limit) {
       bins seen = {1'b1};
     }
-    cp_stable_first: coverpoint (drain_ctx_o.es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
+    cp_stable_first: coverpoint (drain_es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
                                  drain_half_iters_o == 6'd2) {
       bins seen = {1'b1};
     }
-    cp_stable_last: coverpoint (drain_ctx_o.es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
+    cp_stable_last: coverpoint (drain_es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
                                 drain_half_iters_o == half_limit) {
       bins seen = {1'b1};
     }

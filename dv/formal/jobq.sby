@@ -16,6 +16,8 @@ cover: depth 18
 bound: mode prove
 bound_cover: mode cover
 bound_cover: depth 12
+cover: vcd off
+bound_cover: vcd off
 timeout 900
 
 [engines]
