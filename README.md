@@ -87,7 +87,9 @@ with `syn/constraint.sdc`.
 
 The figures below were measured on the design as committed. Each names the
 make target that measured it. Cell counts are from the flow's hierarchical
-synthesis to ASAP7 cells, before placement.
+synthesis to ASAP7 cells, before placement. Timing is estimated on that
+netlist after OpenROAD's repair_design has resized its drivers, with no
+wires and an ideal clock, and the figure as synthesized is given beside it.
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
@@ -106,16 +108,17 @@ synthesis to ASAP7 cells, before placement.
 | cells of one alc_slice, 512 couples | 82,892 (mean of two) | at most 60,000 | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 35,211 (18,481, 10,366, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 200,995 cells, 83 macros | | `make pnr-synth` |
-| worst setup slack, two-core build, slow corner, unbuffered netlist | -938.0 ps, 264 of 29,110 endpoints failing | 0 | `make timing-layout` |
+| worst setup slack, two-core build, slow corner, no wires, after repair_design | +138.1 ps, no endpoint failing (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| same, one slice at 512 couples | +186.4 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner, unbuffered netlist | -3,490.9 ps, 4,348 of 193,894 endpoints failing | 0 | `make synth` |
+| worst setup slack, 16-core build, slow corner, no wires, after repair_design | -204.1 ps, 188 endpoints failing, all in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
-COVERAGE_ROWS
+| line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (18 cover groups, 6 log matches) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
-MUTANT_ROWS
+| mutants killed | 29 of 30, row 17 waived and proved equivalent (eqy and sby) | 30, at most two waived | `make mutants`, `make mutants-equiv` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -132,7 +135,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | slice over its cell budget | 82,892 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after two rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,473 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,213), alc_core_ctrl (10,044: two stored job contexts and three context ports that still carry the whole context type with unread fields at zero) and alc_derm (9,927). Narrowing the context ports to per-port types is the next lever |
 | shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not run | `make pnr` is set up with the slice hardened as a block but has not been run, because one slice is above the 60,000 cells that fit the memory of a layout run here. Only the floorplan of an earlier, larger slice was tried (`make pnr-slice-floorplan`) |
-| setup timing not met on the unbuffered netlists | TIMING_ROW |
+| 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
 | decision RAM shape at 2,048 couples | the interleaved-order decision RAM is two bits wide, so at 2,048 couples it takes 64 register-file tiles per half and most of the 659 macros of `make synth`. A row organisation with a write mask, as the natural-order RAM has, would need one tile |
 | gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of the 300,000-cell netlist, so the netlist has not passed a scoreboard test |
 | `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
@@ -144,4 +147,4 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, toggle coverage is not measured, and six cover points are still matched in test logs because no port shows them. The coverage run does not include the abortdone and late_write unit tests |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before clock tree | the fast corner shows -12.3 ps hold on the slice with an ideal clock, not yet analysed |
-| CI time | CI_ROW |
+| CI time | the test command took about 36 minutes on 8 cores when its targets were run here (lint 47 s, test 999 s, elab 83 s, formal 304 s, coverage 246 s, mutants 449 s), over the half-hour aim |
