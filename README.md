@@ -136,8 +136,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not run | `make pnr` is set up with the slice hardened as a block but has not been run, because one slice is above the 60,000 cells that fit the memory of a layout run here. Only the floorplan of an earlier, larger slice was tried (`make pnr-slice-floorplan`) |
 | 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
-| decision RAM shape at 2,048 couples | the interleaved-order decision RAM is two bits wide, so at 2,048 couples it takes 64 register-file tiles per half and most of the 659 macros of `make synth`. A row organisation with a write mask, as the natural-order RAM has, would need one tile |
-| gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of the 300,000-cell netlist, so the netlist has not passed a scoreboard test |
+| gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of an earlier 300,000-cell netlist and has not been tried on the present one, so no netlist has passed a scoreboard test |
 | `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond takes about a minute. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
@@ -146,5 +145,5 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
 | coverage gaps | Verilator puts no point on continuous assigns, toggle coverage is not measured, and six cover points are still matched in test logs because no port shows them. The coverage run does not include the abortdone and late_write unit tests |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
-| hold before clock tree | the fast corner shows -12.3 ps hold on the slice with an ideal clock, not yet analysed |
+| hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
 | CI time | the test command took about 36 minutes on 8 cores when its targets were run here (lint 47 s, test 999 s, elab 83 s, formal 304 s, coverage 246 s, mutants 449 s), over the half-hour aim |
