@@ -146,4 +146,4 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, toggle coverage is not measured, and six cover points are still matched in test logs because no port shows them. The coverage run does not include the abortdone and late_write unit tests |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
-| CI time | the test command took about 36 minutes on 8 cores when its targets were run here (lint 47 s, test 999 s, elab 83 s, formal 304 s, coverage 246 s, mutants 449 s), over the half-hour aim |
+| CI time | `.ci/run` took 1,948 s (about 32 minutes) on 8 cores from a fresh clone: lint 47 s, test 950 s, elab 92 s, formal 264 s, coverage 219 s, mutants 376 s, just over the half-hour aim |
