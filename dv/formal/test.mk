@@ -6,6 +6,7 @@
 
 # The proofs run side by side, each with two engines, and are judged after
 # all have ended.
+FORMAL_PROOFS := fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq
 
 # yosys-slang has no $onehot0, so the formal copy of the RTL spells it out
 # with an equivalent expression. Nothing else in the copy changes. The sby
@@ -18,13 +19,13 @@ formal:
 	    $$f > $$out/src/$$(basename $$f); \
 	done; \
 	fail=0; \
-	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq; do \
+	for p in $(FORMAL_PROOFS); do \
 	  ( start=$$(date +%s); \
 	    TMPDIR=/tmp timeout 1000 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby > $$out/$$p.log 2>&1; \
 	    echo "$$(( $$(date +%s) - start ))" > $$out/$$p.time ) & \
 	done; \
 	wait; \
-	for p in fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq; do \
+	for p in $(FORMAL_PROOFS); do \
 	  if grep -q 'DONE (PASS' $$out/$$p.log \
 	     && ! grep -qE 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' $$out/$$p.log; then \
 	    echo "PASS formal $$p ($$(cat $$out/$$p.time) s)"; \
