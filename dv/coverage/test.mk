@@ -78,14 +78,15 @@ coverage: $(COV_TB_DIR)/c2/Vtb_top $(COV_TB_DIR)/c4/Vtb_top $(COV_TB_DIR)/c16/Vt
 	  cp $$log $(COV_DIR)/logs/top_$$name.log; \
 	  [ ! -e $$dat ] || cp $$dat $(COV_DIR)/dat/top_$$name.dat; \
 	done < dv/tb/tests.list; \
-	for t in regs ring0 reject profswap cfull cwerr descerr abort prio midreset stale; do \
+	for t in regs ring0 reject profswap cfull cwerr descerr abort abortdone prio midreset stale; do \
 	  log=$(COV_DIR)/logs/ctrl_$$t.log; \
 	  if timeout 300 $(COV_DIR)/ctrl/Vtb_ctrl +TEST=$$t +verilator+seed+7 \
 	       +verilator+coverage+file+$(COV_DIR)/dat/ctrl_$$t.dat > $$log 2>&1 \
 	     && grep -q "^PASS" $$log; then echo "PASS: coverage run ctrl $$t"; \
 	  else echo "FAIL: coverage run ctrl $$t (see $$log)"; fail=1; fi; \
 	done; \
-	for args in "+TEST=random +SEED=1" "+TEST=random +SEED=2" "+TEST=throughput" "+TEST=stall"; do \
+	for args in "+TEST=random +SEED=1" "+TEST=random +SEED=2" "+TEST=throughput" "+TEST=stall" \
+	            "+TEST=late_write"; do \
 	  tag=$$(echo $$args | sed 's/+TEST=//; s/ +SEED=/_/'); log=$(COV_DIR)/logs/dma_$$tag.log; \
 	  if timeout 300 $(COV_DIR)/dma/Vtb_dma $$args \
 	       +verilator+coverage+file+$(COV_DIR)/dat/dma_$$tag.dat > $$log 2>&1 \
