@@ -193,25 +193,38 @@ cp_stable_stop_first           stability stop at half-iteration 2, with 2I > 2  
 cp_stable_stop_last            stability stop at half-iteration 2I, with 2I > 2      alc_core drain
 cp_not_converged               NOT_CONVERGED after 2I half-iterations                alc_core drain
 cp_prologue_wraps_n48          a half-iteration with N = 48 and a prologue above 48  alc_core hi_start_o
+cp_noiseless_one_iteration     an OK record with no channel error and no end-state   alc_top AXI4 port
+                               error after two half-iterations, for a job of one
+                               iteration with mother-rate and with punctured
+                               re-encoding
+cp_replicas_opposite_full      a job unpacked with OK in which two replicas hold     alc_derm read client
+                               the most positive and the most negative code at one   and load ports
+                               position
+cp_fully_punctured_phase       a job unpacked with OK whose mask has a phase that    alc_derm load port
+                               transmits nothing beside one that does
+cp_pingpong_every_core         every core of a build with two or more cores has had  alc_core half_state_o
+                               one half LOADING while the other was DECODING
+cp_record_write_error          a PROD read that returns the slot of a failed record  alc_top AXI4 and
+                               write, and the same record written again at the same  AXI4-Lite ports
+                               slot with OKAY
+cp_profile_swap                a profile disabled while descriptors of it wait in    alc_top AXI4 and
+                               the block, and a job fetched after its tables were    AXI4-Lite ports
+                               rewritten and it was enabled again that ends OK or
+                               NOT_CONVERGED
 =============================  ====================================================  =====================
 
 A FREE half holds no job, so alc_slice never aborts it and the abort point
 has no FREE bin. The stability rule compares two half-iterations, so its
 first chance is half-iteration 2.
 
-Six points are still matched in test logs, because no port shows them
-directly. They are listed below.
-
-==========================  ===============================================  ==================
-Cover point                 Shows                                            Log
-==========================  ===============================================  ==================
-cp_noiseless_one_iteration  noiseless jobs decode and re-encode cleanly      noiseless
-cp_replicas_opposite_full   full-scale replicas of opposite sign combine     tb_derm
-cp_fully_punctured_phase    a fully punctured phase is unpacked              tb_derm
-cp_pingpong_every_core      every core loads while decoding                  pingpong
-cp_record_write_error       a record write error holds PROD and retries      cwerr
-cp_profile_swap             a profile is disabled under queued jobs          profile_swap
-==========================  ===============================================  ==================
+The points sampled on the alc_top ports decode the traffic as software and
+memory see it. A descriptor is read from its beat of words 0 to 3 on AXI ID
+0, a record from the single beat of a write on AXI ID 0, paired with its
+address in issue order, and its write response. Register writes and reads are
+taken from the AXI4-Lite port. Records are joined to their descriptors by
+tag. The replica, puncture and ping-pong points need signals that no
+top-level port shows, so they are bound to the ports of alc_derm and
+alc_core.
 
 6. Coverage
 ===========
@@ -244,11 +257,11 @@ The results of make coverage on the merged data are given below.
 =============================  =====================
 Measure                        Result
 =============================  =====================
-Source lines                   2,719 of 2,733, 99.5 %
-Branch points                  823 of 830, 99.2 %
-Lines and branches             3,542 of 3,563, 99.4 %
+Source lines                   3,001 of 3,018, 99.4 %
+Branch points                  895 of 904, 99.0 %
+Lines and branches             3,896 of 3,922, 99.3 %
 Cover points                   24 of 24 hit
-Cover group bins               66 of 66 hit
+Cover group bins               75 of 75 hit
 =============================  =====================
 
 7. CI run

@@ -113,7 +113,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | -204.1 ps, 188 endpoints failing, all in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
-| line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (18 cover groups, 6 log matches) | 90% | `make coverage` |
+| line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
@@ -143,7 +143,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
-| coverage gaps | Verilator puts no point on continuous assigns, toggle coverage is not measured, and six cover points are still matched in test logs because no port shows them. The coverage run does not include the abortdone and late_write unit tests |
+| coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
 | CI time | `.ci/run` took 1,948 s (about 32 minutes) on 8 cores from a fresh clone: lint 47 s, test 950 s, elab 92 s, formal 264 s, coverage 219 s, mutants 376 s, just over the half-hour aim |
