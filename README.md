@@ -143,7 +143,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
-| coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
+| coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured. A cover group sampled on the rising clock edge did not count a one-cycle pulse register set on the edge before, so the pulse-driven groups sample on the falling edge. cg_reset and cg_abort still sample pulses on the rising edge and are hit today, but single-cycle events there can be under-counted |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
 | CI time | `.ci/run` took 1,948 s (about 32 minutes) on 8 cores from a fresh clone: lint 47 s, test 950 s, elab 92 s, formal 264 s, coverage 219 s, mutants 376 s, just over the half-hour aim |
