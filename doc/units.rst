@@ -209,20 +209,25 @@ reference held.
 5. alc_core
 ===========
 
-Each context port of alc_core carries only the fields that its units read,
-and every other field is zero. The tag is present on all three.
+Each context port of alc_core has its own packed type in alc_pkg, which
+holds only the fields that the units on that port read. The tag is present
+on all three. The table below lists the types and their fields.
 
 .. list-table:: Context fields per port
    :header-rows: 1
 
    * - port
+     - type
      - fields besides the tag
    * - load_ctx_o
+     - alc_load_ctx_t
      - n_couples, llr_width, lsb_scale, replicas, llr_addr, mask
    * - dec_ctx_o
+     - alc_dec_ctx_t
      - ring, slot, n_couples, iterations, es_mode, code, perm, scale, crc
    * - drain_ctx_o
-     - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code, perm, mask, circ_row, crc
+     - alc_drain_ctx_t
+     - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code as alc_enc_code_t (taps, period, swap_en), perm, mask, circ_row, crc
 
 5.1 Loading (towards alc_derm)
 ------------------------------
@@ -294,7 +299,7 @@ disturbed. An aborted job reports zero half-iterations.
    * - dw_swap_o, dw_nat_res_o[3], dw_ord_res_o[3]
      - out
      - swap(j), k mod p, and (decoder 2) j mod p
-   * - dec_ctx_o (alc_job_ctx_t)
+   * - dec_ctx_o (alc_dec_ctx_t)
      - out
      - context of the DECODING half
 
@@ -315,7 +320,7 @@ before the CRC verdict. An aborted job sends no hi_end_o.
    * - drain_valid_o, drain_ready_i
      - out, in
      - the oldest DECODED half is offered; taking it makes it DRAINING
-   * - drain_ctx_o (alc_job_ctx_t)
+   * - drain_ctx_o (alc_drain_ctx_t)
      - out
      - its context
    * - drain_status_o (alc_status_e), drain_half_iters_o[6], drain_last_dec2_o

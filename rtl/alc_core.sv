@@ -22,7 +22,7 @@ module alc_core
   // loading
   output logic           load_valid_o,
   input  logic           load_ready_i,
-  output alc_job_ctx_t   load_ctx_o,
+  output alc_load_ctx_t  load_ctx_o,
   input  logic           load_we_i,
   input  alc_index_t     load_addr_i,
   input  alc_sys_word_t  load_sys_i,
@@ -48,12 +48,12 @@ module alc_core
   output logic                         dw_swap_o,
   output logic         [ALC_RES_W-1:0] dw_nat_res_o,
   output logic         [ALC_RES_W-1:0] dw_ord_res_o,
-  output alc_job_ctx_t                 dec_ctx_o,
+  output alc_dec_ctx_t                 dec_ctx_o,
 
   // draining
   output logic                            drain_valid_o,
   input  logic                            drain_ready_i,
-  output alc_job_ctx_t                    drain_ctx_o,
+  output alc_drain_ctx_t                  drain_ctx_o,
   output alc_status_e                     drain_status_o,
   output logic           [ALC_HALF_W-1:0] drain_half_iters_o,
   output logic                            drain_last_dec2_o,
@@ -106,7 +106,7 @@ module alc_core
   logic                            load_ptr;
   logic                            dec_ptr;
   logic                            drain_ptr;
-  alc_job_ctx_t                    dec_ctx;
+  alc_dec_ctx_t                    dec_ctx;
   logic                            hi_start;
   logic                            hi_end;
   logic                            hi_last;

@@ -11,31 +11,31 @@ module alc_core_ctrl
   input logic rst_ni,
 
   // dispatch
-  input  logic         disp_valid_i,
-  output logic         disp_ready_o,
-  input  alc_job_ctx_t disp_ctx_i,
-  output logic         idle_o,
-  output logic         busy_o,
+  input  logic          disp_valid_i,
+  output logic          disp_ready_o,
+  input  alc_job_ctx_t  disp_ctx_i,
+  output logic          idle_o,
+  output logic          busy_o,
 
   // loading
-  output logic         load_valid_o,
-  input  logic         load_ready_i,
-  output alc_job_ctx_t load_ctx_o,
-  input  logic         load_we_i,
-  input  logic         load_done_i,
-  input  alc_status_e  load_status_i,
+  output logic          load_valid_o,
+  input  logic          load_ready_i,
+  output alc_load_ctx_t load_ctx_o,
+  input  logic          load_we_i,
+  input  logic          load_done_i,
+  input  alc_status_e   load_status_i,
 
   // abort, one level per half
   input logic [1:0] abort_i,
 
   // draining
-  output logic                          drain_valid_o,
-  input  logic                          drain_ready_i,
-  output alc_job_ctx_t                  drain_ctx_o,
-  output alc_status_e                   drain_status_o,
-  output logic         [ALC_HALF_W-1:0] drain_half_iters_o,
-  output logic                          drain_last_dec2_o,
-  input  logic                          drain_done_i,
+  output logic                            drain_valid_o,
+  input  logic                            drain_ready_i,
+  output alc_drain_ctx_t                  drain_ctx_o,
+  output alc_status_e                     drain_status_o,
+  output logic           [ALC_HALF_W-1:0] drain_half_iters_o,
+  output logic                            drain_last_dec2_o,
+  input  logic                            drain_done_i,
 
   // half owners
   output alc_half_state_e [1:0] half_state_o,
@@ -44,7 +44,7 @@ module alc_core_ctrl
   output logic                  drain_ptr_o,
 
   // half-iterations
-  output alc_job_ctx_t                  dec_ctx_o,
+  output alc_dec_ctx_t                  dec_ctx_o,
   output logic                          hi_start_o,
   output logic                          hi_end_o,
   output logic                          hi_last_o,
@@ -83,62 +83,6 @@ module alc_core_ctrl
   } engine_state_e;
 
   // ==========================================================================
-  // Context fields per port
-  // ==========================================================================
-
-  // Each port carries only the fields its units read, and the rest are zero,
-  // so the unread parts of the two stored contexts need no select. The tag
-  // is kept on every port because the monitors name jobs by it.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic alc_job_ctx_t load_fields(alc_job_ctx_t ctx);
-    alc_job_ctx_t fields;
-    fields           = '0;
-    fields.tag       = ctx.tag;
-    fields.n_couples = ctx.n_couples;
-    fields.llr_width = ctx.llr_width;
-    fields.lsb_scale = ctx.lsb_scale;
-    fields.replicas  = ctx.replicas;
-    fields.llr_addr  = ctx.llr_addr;
-    fields.mask      = ctx.mask;
-    return fields;
-  endfunction
-
-  function automatic alc_job_ctx_t dec_fields(alc_job_ctx_t ctx);
-    alc_job_ctx_t fields;
-    fields            = '0;
-    fields.tag        = ctx.tag;
-    fields.ring       = ctx.ring;
-    fields.slot       = ctx.slot;
-    fields.n_couples  = ctx.n_couples;
-    fields.iterations = ctx.iterations;
-    fields.es_mode    = ctx.es_mode;
-    fields.code       = ctx.code;
-    fields.perm       = ctx.perm;
-    fields.scale      = ctx.scale;
-    fields.crc        = ctx.crc;
-    return fields;
-  endfunction
-
-  function automatic alc_job_ctx_t drain_fields(alc_job_ctx_t ctx);
-    alc_job_ctx_t fields;
-    fields            = '0;
-    fields.tag        = ctx.tag;
-    fields.ring       = ctx.ring;
-    fields.slot       = ctx.slot;
-    fields.n_couples  = ctx.n_couples;
-    fields.reenc_mode = ctx.reenc_mode;
-    fields.dec_addr   = ctx.dec_addr;
-    fields.code_addr  = ctx.code_addr;
-    fields.code       = ctx.code;
-    fields.perm       = ctx.perm;
-    fields.mask       = ctx.mask;
-    fields.circ_row   = ctx.circ_row;
-    fields.crc        = ctx.crc;
-    return fields;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // ==========================================================================
   // Half ownership
   // ==========================================================================
 
@@ -171,7 +115,7 @@ module alc_core_ctrl
   half_iter_t      half_iter_d;
   logic            done_seen_q;
 
-  alc_job_ctx_t    dec_ctx;
+  alc_dec_ctx_t    dec_ctx;
   logic            dec_ready;
   logic            dec_skip;
   logic            dec_start;
@@ -199,7 +143,7 @@ module alc_core_ctrl
   half_iter_t      finish_half_iters;
   logic            finish_dec2;
 
-  assign dec_ctx = dec_fields(ctx_q[dec_ptr_q]);
+  assign dec_ctx = alc_dec_view(ctx_q[dec_ptr_q]);
   assign dispatch = disp_valid_i && disp_ready_o;
   assign load_take = load_valid_o && load_ready_i;
   assign drain_take = drain_valid_o && drain_ready_i;
@@ -210,10 +154,10 @@ module alc_core_ctrl
   assign busy_o = !idle_o;
 
   assign load_valid_o = (half_state_q[load_ptr_q] == ALC_HALF_LOADING) && !load_taken_q;
-  assign load_ctx_o = load_fields(ctx_q[load_ptr_q]);
+  assign load_ctx_o = alc_load_view(ctx_q[load_ptr_q]);
 
   assign drain_valid_o = (half_state_q[drain_ptr_q] == ALC_HALF_DECODED);
-  assign drain_ctx_o = drain_fields(ctx_q[drain_ptr_q]);
+  assign drain_ctx_o = alc_drain_view(ctx_q[drain_ptr_q]);
   assign drain_status_o = status_q[drain_ptr_q];
   assign drain_half_iters_o = half_iters_q[drain_ptr_q];
   assign drain_last_dec2_o = last_dec2_q[drain_ptr_q];

@@ -15,7 +15,7 @@ module alc_derm
   // load port of alc_core
   input  logic           load_valid_i,
   output logic           load_ready_o,
-  input  alc_job_ctx_t   load_ctx_i,
+  input  alc_load_ctx_t  load_ctx_i,
   output logic           load_we_o,
   output alc_index_t     load_addr_o,
   output alc_sys_word_t  load_sys_o,

@@ -12,7 +12,7 @@ module alc_enc
   // drain port of alc_core
   input  logic                                 drain_valid_i,
   output logic                                 drain_ready_o,
-  input  alc_job_ctx_t                         drain_ctx_i,
+  input  alc_drain_ctx_t                       drain_ctx_i,
   input  alc_status_e                          drain_status_i,
   input  logic           [     ALC_HALF_W-1:0] drain_half_iters_i,
   input  logic                                 drain_last_dec2_i,
@@ -85,10 +85,10 @@ module alc_enc
   // ==========================================================================
 
   state_e                          state_q;
-  alc_job_ctx_t                    drain_fields;
+  alc_drain_ctx_t                  drain_fields;
   // The fields left out of drain_fields stay zero.
   // verilator lint_off UNUSEDSIGNAL
-  alc_job_ctx_t                    ctx_q;
+  alc_drain_ctx_t                  ctx_q;
   // verilator lint_on UNUSEDSIGNAL
   alc_status_e                     status_q;
   logic         [  ALC_HALF_W-1:0] half_iters_q;
@@ -119,11 +119,7 @@ module alc_enc
     drain_fields.perm         = drain_ctx_i.perm;
     drain_fields.mask         = drain_ctx_i.mask;
     drain_fields.circ_row     = drain_ctx_i.circ_row;
-    drain_fields.code.fb_taps = drain_ctx_i.code.fb_taps;
-    drain_fields.code.y_taps  = drain_ctx_i.code.y_taps;
-    drain_fields.code.w_taps  = drain_ctx_i.code.w_taps;
-    drain_fields.code.period  = drain_ctx_i.code.period;
-    drain_fields.code.swap_en = drain_ctx_i.code.swap_en;
+    drain_fields.code         = drain_ctx_i.code;
   end
 
   assign decoded = (drain_status_i == ALC_ST_OK) || (drain_status_i == ALC_ST_NOT_CONVERGED);

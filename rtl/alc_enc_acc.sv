@@ -21,7 +21,7 @@ module alc_enc_acc
   input  logic         [  ALC_RES_W-1:0] dw_ord_res_i,
   // Only the ids, taps, period and N mod p are read.
   // verilator lint_off UNUSEDSIGNAL
-  input  alc_job_ctx_t                   dec_ctx_i,
+  input  alc_dec_ctx_t                   dec_ctx_i,
   // verilator lint_on UNUSEDSIGNAL
   // result lookup by alc_enc
   input  logic         [ ALC_RING_W-1:0] lookup_ring_i,

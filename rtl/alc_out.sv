@@ -13,7 +13,7 @@ module alc_out
   input  logic                               drain_take_i,
   // Only the ids, addresses, re-encode mode and CRC are read.
   // verilator lint_off UNUSEDSIGNAL
-  input  alc_job_ctx_t                       drain_ctx_i,
+  input  alc_drain_ctx_t                     drain_ctx_i,
   // verilator lint_on UNUSEDSIGNAL
   // job from alc_enc
   input  logic                               job_valid_i,

@@ -254,6 +254,111 @@ package alc_pkg;
   } alc_job_ctx_t;
 
   // ==========================================================================
+  // Context ports of alc_core, each with the fields its readers use
+  // ==========================================================================
+
+  // alc_derm
+  typedef struct packed {
+    logic [ALC_TAG_W-1:0]                          tag;
+    logic [ALC_COUNT_W-1:0]                        n_couples;
+    logic [3:0]                                    llr_width;
+    logic [5:0]                                    lsb_scale;
+    logic [2:0]                                    replicas;
+    logic [ALC_MAX_REPLICAS-1:0][ALC_ADDR_W-1:0]   llr_addr;
+    alc_mask_t                                     mask;
+  } alc_load_ctx_t;
+
+  // decoder units of alc_core and alc_enc_acc
+  typedef struct packed {
+    logic [ALC_TAG_W-1:0]                          tag;
+    logic [ALC_RING_W-1:0]                         ring;
+    logic [ALC_SLOT_W-1:0]                         slot;
+    logic [ALC_COUNT_W-1:0]                        n_couples;
+    logic [ALC_ITER_W-1:0]                         iterations;
+    alc_es_mode_e                                  es_mode;
+    alc_code_t                                     code;
+    alc_perm_cfg_t                                 perm;
+    logic [ALC_MAX_ITER-1:0][ALC_SCALE_W-1:0]      scale;
+    alc_crc_cfg_t                                  crc;
+  } alc_dec_ctx_t;
+
+  // code fields of the re-encoder, without the window and prologue
+  typedef struct packed {
+    logic [2:0]  fb_taps;
+    logic [3:0]  y_taps;
+    logic [3:0]  w_taps;
+    logic [2:0]  period;
+    logic        swap_en;
+  } alc_enc_code_t;
+
+  // alc_enc and alc_out
+  typedef struct packed {
+    logic [ALC_TAG_W-1:0]                          tag;
+    logic [ALC_RING_W-1:0]                         ring;
+    logic [ALC_SLOT_W-1:0]                         slot;
+    logic [ALC_COUNT_W-1:0]                        n_couples;
+    alc_reenc_mode_e                               reenc_mode;
+    logic [ALC_ADDR_W-1:0]                         dec_addr;
+    logic [ALC_ADDR_W-1:0]                         code_addr;
+    alc_enc_code_t                                 code;
+    alc_perm_cfg_t                                 perm;
+    alc_mask_t                                     mask;
+    logic [ALC_NUM_STATES-1:0][ALC_STATE_W-1:0]    circ_row;
+    alc_crc_cfg_t                                  crc;
+  } alc_drain_ctx_t;
+
+  // Port views of a whole context
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic alc_load_ctx_t alc_load_view(input alc_job_ctx_t ctx);
+    alc_load_ctx_t view;
+    view.tag       = ctx.tag;
+    view.n_couples = ctx.n_couples;
+    view.llr_width = ctx.llr_width;
+    view.lsb_scale = ctx.lsb_scale;
+    view.replicas  = ctx.replicas;
+    view.llr_addr  = ctx.llr_addr;
+    view.mask      = ctx.mask;
+    return view;
+  endfunction
+
+  function automatic alc_dec_ctx_t alc_dec_view(input alc_job_ctx_t ctx);
+    alc_dec_ctx_t view;
+    view.tag        = ctx.tag;
+    view.ring       = ctx.ring;
+    view.slot       = ctx.slot;
+    view.n_couples  = ctx.n_couples;
+    view.iterations = ctx.iterations;
+    view.es_mode    = ctx.es_mode;
+    view.code       = ctx.code;
+    view.perm       = ctx.perm;
+    view.scale      = ctx.scale;
+    view.crc        = ctx.crc;
+    return view;
+  endfunction
+
+  function automatic alc_drain_ctx_t alc_drain_view(input alc_job_ctx_t ctx);
+    alc_drain_ctx_t view;
+    view.tag          = ctx.tag;
+    view.ring         = ctx.ring;
+    view.slot         = ctx.slot;
+    view.n_couples    = ctx.n_couples;
+    view.reenc_mode   = ctx.reenc_mode;
+    view.dec_addr     = ctx.dec_addr;
+    view.code_addr    = ctx.code_addr;
+    view.code.fb_taps = ctx.code.fb_taps;
+    view.code.y_taps  = ctx.code.y_taps;
+    view.code.w_taps  = ctx.code.w_taps;
+    view.code.period  = ctx.code.period;
+    view.code.swap_en = ctx.code.swap_en;
+    view.perm         = ctx.perm;
+    view.mask         = ctx.mask;
+    view.circ_row     = ctx.circ_row;
+    view.crc          = ctx.crc;
+    return view;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ==========================================================================
   // Memory client ports of alc_dma
   // ==========================================================================
 

@@ -50,7 +50,7 @@ module alc_slice
 
   logic                                  load_valid;
   logic                                  load_ready;
-  alc_job_ctx_t                          load_ctx;
+  alc_load_ctx_t                         load_ctx;
   logic                                  load_we;
   alc_index_t                            load_addr;
   alc_sys_word_t                         load_sys;
@@ -71,7 +71,7 @@ module alc_slice
   logic                                  dw_swap;
   logic            [      ALC_RES_W-1:0] dw_nat_res;
   logic            [      ALC_RES_W-1:0] dw_ord_res;
-  alc_job_ctx_t                          dec_ctx;
+  alc_dec_ctx_t                          dec_ctx;
 
   // ==========================================================================
   // Drain port
@@ -80,7 +80,7 @@ module alc_slice
   logic                                  drain_valid;
   logic                                  drain_ready;
   logic                                  drain_take;
-  alc_job_ctx_t                          drain_ctx;
+  alc_drain_ctx_t                        drain_ctx;
   alc_status_e                           drain_status;
   logic            [     ALC_HALF_W-1:0] drain_half_iters;
   logic                                  drain_last_dec2;

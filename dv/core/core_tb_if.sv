@@ -19,7 +19,7 @@ interface core_tb_if (
   // loading
   logic                             load_valid;
   logic                             load_ready;
-  alc_job_ctx_t                     load_ctx;
+  alc_load_ctx_t                    load_ctx;
   logic                             load_we;
   alc_index_t                       load_addr;
   alc_sys_word_t                    load_sys;
@@ -38,12 +38,12 @@ interface core_tb_if (
   logic                             dw_swap;
   logic           [  ALC_RES_W-1:0] dw_nat_res;
   logic           [  ALC_RES_W-1:0] dw_ord_res;
-  alc_job_ctx_t                     dec_ctx;
+  alc_dec_ctx_t                     dec_ctx;
 
   // draining
   logic                             drain_valid;
   logic                             drain_ready;
-  alc_job_ctx_t                     drain_ctx;
+  alc_drain_ctx_t                   drain_ctx;
   alc_status_e                      drain_status;
   logic           [ ALC_HALF_W-1:0] drain_half_iters;
   logic                             drain_last_dec2;

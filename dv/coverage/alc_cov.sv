@@ -172,11 +172,11 @@ endmodule
 module alc_cov_derm
   import alc_pkg::*;
 (
-  input logic         clk_i,
-  input logic         rst_ni,
-  input logic         load_valid_i,
-  input logic         load_ready_o,
-  input alc_job_ctx_t load_ctx_i
+  input logic          clk_i,
+  input logic          rst_ni,
+  input logic          load_valid_i,
+  input logic          load_ready_o,
+  input alc_load_ctx_t load_ctx_i
 );
   covergroup cg_format @(posedge clk_i iff (rst_ni && load_valid_i && load_ready_o));
     cp_llr_width: coverpoint load_ctx_i.llr_width {
@@ -208,10 +208,10 @@ module alc_cov_core
   input logic            [           1:0] abort_i,
   input alc_half_state_e [           1:0] half_state_o,
   input logic                             hi_start_o,
-  input alc_job_ctx_t                     dec_ctx_o,
+  input alc_dec_ctx_t                     dec_ctx_o,
   input logic                             drain_valid_o,
   input logic                             drain_ready_i,
-  input alc_job_ctx_t                     drain_ctx_o,
+  input alc_drain_ctx_t                   drain_ctx_o,
   input alc_status_e                      drain_status_o,
   input logic            [ALC_HALF_W-1:0] drain_half_iters_o
 );

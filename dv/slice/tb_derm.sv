@@ -40,7 +40,7 @@ module tb_derm;
 
   logic           load_valid;
   logic           load_ready;
-  alc_job_ctx_t   load_ctx;
+  alc_load_ctx_t  load_ctx;
   logic           load_we;
   alc_index_t     load_addr;
   alc_sys_word_t  load_sys;
@@ -280,7 +280,7 @@ module tb_derm;
 
     // hand over the job
     @(posedge clk);
-    load_ctx   <= ctx;
+    load_ctx   <= alc_load_view(ctx);
     load_valid <= 1'b1;
     start = cycle;
     @(posedge clk);

@@ -68,11 +68,11 @@ module tb_encout;
   logic                              dw_swap;
   logic           [   ALC_RES_W-1:0] dw_nat_res;
   logic           [   ALC_RES_W-1:0] dw_ord_res;
-  alc_job_ctx_t                      dec_ctx;
+  alc_dec_ctx_t                      dec_ctx;
 
   logic                              drain_valid;
   logic                              drain_ready;
-  alc_job_ctx_t                      drain_ctx;
+  alc_drain_ctx_t                    drain_ctx;
   alc_status_e                       drain_status;
   logic           [  ALC_HALF_W-1:0] drain_half_iters;
   logic                              drain_last_dec2;
@@ -527,7 +527,7 @@ module tb_encout;
     mem.delete();
     bursts       = 0;
     wr_err_burst = write_err ? $urandom_range(2) : -1;
-    dec_ctx      = ctx;
+    dec_ctx      = alc_dec_view(ctx);
     if (status == ALC_ST_OK) begin
       half_iteration(h, n, period, 1'b1, 1'b0, 1'b1, 1'b1);
       half_iteration(h, n, period, last_dec2 != 0, last_dec2 == 2, 1'b1, 1'b0);
@@ -539,7 +539,7 @@ module tb_encout;
     // drain, offered in the cycle after the last hi_end
     start = cycle;
     if (status != ALC_ST_OK) @(posedge clk);
-    drain_ctx        <= ctx;
+    drain_ctx        <= alc_drain_view(ctx);
     drain_status     <= status;
     drain_half_iters <= 6'(half_iters);
     drain_last_dec2  <= (last_dec2 != 0);
