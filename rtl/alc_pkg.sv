@@ -257,7 +257,7 @@ package alc_pkg;
   // Context ports of alc_core, each with the fields its readers use
   // ==========================================================================
 
-  // alc_derm
+  // load port, read by alc_derm
   typedef struct packed {
     logic [ALC_TAG_W-1:0]                          tag;
     logic [ALC_COUNT_W-1:0]                        n_couples;
@@ -268,7 +268,7 @@ package alc_pkg;
     alc_mask_t                                     mask;
   } alc_load_ctx_t;
 
-  // decoder units of alc_core and alc_enc_acc
+  // decode port, read in alc_core and by alc_enc_acc
   typedef struct packed {
     logic [ALC_TAG_W-1:0]                          tag;
     logic [ALC_RING_W-1:0]                         ring;
@@ -291,7 +291,7 @@ package alc_pkg;
     logic        swap_en;
   } alc_enc_code_t;
 
-  // alc_enc and alc_out
+  // drain port, read by alc_enc and alc_out
   typedef struct packed {
     logic [ALC_TAG_W-1:0]                          tag;
     logic [ALC_RING_W-1:0]                         ring;
@@ -307,7 +307,7 @@ package alc_pkg;
     alc_crc_cfg_t                                  crc;
   } alc_drain_ctx_t;
 
-  // Port views of a whole context
+  // port views of a whole context
   // verilator lint_off UNUSEDSIGNAL
   function automatic alc_load_ctx_t alc_load_view(input alc_job_ctx_t ctx);
     alc_load_ctx_t view;
