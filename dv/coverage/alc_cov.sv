@@ -503,7 +503,7 @@ module alc_cov_derm
   input logic         rst_ni,
   input logic         load_valid_i,
   input logic         load_ready_o,
-  input alc_job_ctx_t load_ctx_i,
+  input alc_load_ctx_t load_ctx_i,
   input logic         load_done_o,
   input alc_status_e  load_status_o,
   input logic         rd_req_valid_o,
@@ -515,7 +515,7 @@ module alc_cov_derm
 );
   typedef logic [ALC_DATA_W-1:0] beat_t;
 
-  alc_job_ctx_t               job;
+  alc_load_ctx_t              job;
   int unsigned                stream_beats;
   int unsigned                stream_values;
   alc_mem_req_t               requests_q [$];
@@ -528,7 +528,7 @@ module alc_cov_derm
   logic                       punctured_phase_q;
 
   // Values transmitted by one replica over the whole block
-  function automatic int unsigned count_values(input alc_job_ctx_t ctx);
+  function automatic int unsigned count_values(input alc_load_ctx_t ctx);
     int unsigned per_phase[ALC_MASK_LEN];
     int unsigned total;
     for (int phase = 0; phase < ALC_MASK_LEN; phase++) begin
@@ -545,7 +545,7 @@ module alc_cov_derm
   endfunction
 
   // One phase transmits nothing while another phase does
-  function automatic logic has_punctured_phase(input alc_job_ctx_t ctx);
+  function automatic logic has_punctured_phase(input alc_load_ctx_t ctx);
     logic empty;
     logic sent;
     empty = 1'b0;
@@ -703,10 +703,10 @@ module alc_cov_core
   input logic            [           1:0] abort_i,
   input alc_half_state_e [           1:0] half_state_o,
   input logic                             hi_start_o,
-  input alc_job_ctx_t                     dec_ctx_o,
+  input alc_dec_ctx_t                     dec_ctx_o,
   input logic                             drain_valid_o,
   input logic                             drain_ready_i,
-  input alc_job_ctx_t                     drain_ctx_o,
+  input alc_drain_ctx_t                   drain_ctx_o,
   input alc_status_e                      drain_status_o,
   input logic            [ALC_HALF_W-1:0] drain_half_iters_o
 );
