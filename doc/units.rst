@@ -66,8 +66,11 @@ the AXI ID. Each client has one read port and one write port.
      - data, last beat of the burst, error (response other than OKAY)
 
 Beats return to a client in its own request order. A single client that
-keeps rd_ready_o high receives one beat per clock. Each client may have at
-most 16 read bursts in flight (parameter CLIENT_SLOTS of alc_dma). The
+keeps rd_ready_o high receives one beat per clock. The fetch arbiter sees
+rd_ready_o one cycle late, so a client that left a beat untaken in the
+previous cycle is served only while no other client has beats waiting.
+Each client may have at most 16 read bursts in flight (parameter
+CLIENT_SLOTS of alc_dma). The
 reorder buffer holds MAX_READS + CLIENT_SLOTS bursts (32), so one client that
 holds rd_ready_o low holds at most half of it and the other clients keep all
 16 outstanding reads. Two or more stalled clients can hold every slot and

@@ -79,6 +79,19 @@ module alc_dma_rd
     beat_t len;
   } queue_entry_t;
 
+  typedef logic [NUM_CLIENTS-1:0] client_set_t;
+
+  function automatic client_set_t first_client(client_set_t clients);
+    client_set_t first;
+    logic        seen;
+    seen = 1'b0;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      first[c] = clients[c] && !seen;
+      seen     = seen || clients[c];
+    end
+    return first;
+  endfunction
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -96,6 +109,9 @@ module alc_dma_rd
   beat_t        [     NUM_CLIENTS-1:0]                   fetch_beat_q;
   beat_t        [     NUM_CLIENTS-1:0]                   dlv_beat_q;
   ready_t       [     NUM_CLIENTS-1:0]                   ready_q;
+  ready_t       [     NUM_CLIENTS-1:0]                   ready_d;
+  logic         [     NUM_CLIENTS-1:0]                   waiting_q;
+  logic         [     NUM_CLIENTS-1:0]                   waiting_d;
 
   logic         [OutstandingWidth-1:0]                   outstanding_q;
 
@@ -241,16 +257,28 @@ module alc_dma_rd
   alc_rd_beat_t [NUM_CLIENTS-1:0] out_beat_q;
   logic         [NUM_CLIENTS-1:0] out_pop;
   logic         [NUM_CLIENTS-1:0] out_free;
+  logic         [NUM_CLIENTS-1:0] stalled_q;
 
-  logic         [NUM_CLIENTS-1:0] fetch_eligible;
-  logic         [ClientWidth-1:0] fetch_client;
+  logic         [NUM_CLIENTS-1:0] fetch_active;
+  logic         [NUM_CLIENTS-1:0] fetch_active_above;
+  logic         [NUM_CLIENTS-1:0] fetch_waiting_above;
+  logic         [NUM_CLIENTS-1:0] fetch_active_grant;
+  logic         [NUM_CLIENTS-1:0] fetch_waiting_grant;
+  logic         [NUM_CLIENTS-1:0] fetch_grant;
+  logic         [NUM_CLIENTS-1:0] fetch_mask_d;
+  logic         [NUM_CLIENTS-1:0] fetch_mask_q;
   logic                           fetch_any;
-  queue_entry_t                   fetch_entry;
+  logic                           fetch_repeat;
+  logic                           fetch_take;
+
+  queue_entry_t [NUM_CLIENTS-1:0] head_entry;
+  logic         [NUM_CLIENTS-1:0] head_end;
+  slot_t                          fetch_slot;
   beat_t                          fetch_beat;
   logic                           fetch_end;
 
   logic                           pipe_valid_q;
-  logic         [ClientWidth-1:0] pipe_client_q;
+  logic         [NUM_CLIENTS-1:0] pipe_owner_q;
   slot_t                          pipe_slot_q;
   logic                           pipe_last_q;
   logic                           pipe_push;
@@ -259,47 +287,83 @@ module alc_dma_rd
   assign out_pop  = out_valid_q & rd_ready_i;
   assign out_free = ~out_valid_q | rd_ready_i;
 
-  // Each client's bursts arrive in request order, so a beat is waiting for
-  // it exactly when its count of arrived beats is not zero.
+  // The arbiter sees registered state only, so no client's ready logic
+  // reaches the buffer address. A client that left its beat in the output
+  // register last cycle is served only while no other client waits.
+  assign fetch_active = waiting_q & ~stalled_q;
+  assign fetch_any    = (waiting_q != '0);
+
+  // round robin from the client after the last grant, both sets at once
+  assign fetch_active_above  = fetch_active & fetch_mask_q;
+  assign fetch_waiting_above = waiting_q & fetch_mask_q;
+
+  assign fetch_active_grant = (fetch_active_above != '0) ? first_client(fetch_active_above) :
+                                                           first_client(fetch_active);
+  assign fetch_waiting_grant = (fetch_waiting_above != '0) ? first_client(fetch_waiting_above) :
+                                                             first_client(waiting_q);
+  assign fetch_grant = (fetch_active != '0) ? fetch_active_grant : fetch_waiting_grant;
+
   always_comb begin
+    logic seen;
+    seen = 1'b0;
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      fetch_eligible[c] = (ready_q[c] != '0) && out_free[c];
+      fetch_mask_d[c] = seen;
+      seen            = seen || fetch_grant[c];
     end
   end
 
-  alc_rr_arb #(
-    .NUM(NUM_CLIENTS)
-  ) u_fetch_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (fetch_eligible),
-    .advance_i    (1'b1),
-    // verilator lint_off PINCONNECTEMPTY
-    .grant_o      (),
-    // verilator lint_on PINCONNECTEMPTY
-    .grant_idx_o  (fetch_client),
-    .grant_valid_o(fetch_any)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_mask_q <= '1;
+      stalled_q    <= '0;
+    end else begin
+      if (fetch_any) begin
+        fetch_mask_q <= fetch_mask_d;
+      end
+      stalled_q <= out_valid_q & ~rd_ready_i;
+    end
+  end
 
-  assign fetch_entry = queue_q[fetch_client][fetch_ptr_q[fetch_client][QueueWidth-1:0]];
-  assign fetch_beat  = fetch_beat_q[fetch_client];
-  assign fetch_end   = (fetch_beat == fetch_entry.len);
+  // head burst of every client, ahead of the grant
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      head_entry[c] = queue_q[c][fetch_ptr_q[c][QueueWidth-1:0]];
+      head_end[c]   = (fetch_beat_q[c] == head_entry[c].len);
+    end
+  end
 
-  assign pipe_push = pipe_valid_q && out_free[pipe_client_q];
-  assign pipe_drop = pipe_valid_q && !pipe_push && fetch_any;
+  always_comb begin
+    fetch_slot = '0;
+    fetch_beat = '0;
+    fetch_end  = 1'b0;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      if (fetch_grant[c]) begin
+        fetch_slot = fetch_slot | head_entry[c].slot;
+        fetch_beat = fetch_beat | fetch_beat_q[c];
+        fetch_end  = fetch_end | head_end[c];
+      end
+    end
+  end
+
+  // A grant to the client whose held beat cannot move is not issued,
+  // because its next beat would replace the held one at the buffer output.
+  assign pipe_push    = pipe_valid_q && ((pipe_owner_q & out_free) != '0);
+  assign fetch_repeat = pipe_valid_q && !pipe_push && ((pipe_owner_q & fetch_grant) != '0);
+  assign fetch_take   = fetch_any && !fetch_repeat;
+  assign pipe_drop    = pipe_valid_q && !pipe_push && fetch_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pipe_valid_q  <= 1'b0;
-      pipe_client_q <= '0;
-      pipe_slot_q   <= '0;
-      pipe_last_q   <= 1'b0;
+      pipe_valid_q <= 1'b0;
+      pipe_owner_q <= '0;
+      pipe_slot_q  <= '0;
+      pipe_last_q  <= 1'b0;
     end else begin
-      if (fetch_any) begin
-        pipe_valid_q  <= 1'b1;
-        pipe_client_q <= fetch_client;
-        pipe_slot_q   <= fetch_entry.slot;
-        pipe_last_q   <= fetch_end;
+      if (fetch_take) begin
+        pipe_valid_q <= 1'b1;
+        pipe_owner_q <= fetch_grant;
+        pipe_slot_q  <= fetch_slot;
+        pipe_last_q  <= fetch_end;
       end else if (pipe_push) begin
         pipe_valid_q <= 1'b0;
       end
@@ -318,8 +382,8 @@ module alc_dma_rd
   ) u_buffer (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .re_i   (fetch_any),
-    .raddr_i({fetch_entry.slot, fetch_beat}),
+    .re_i   (fetch_take),
+    .raddr_i({fetch_slot, fetch_beat}),
     .rdata_o(buf_rdata),
     .we_i   (r_valid_q),
     .waddr_i({r_entry.slot, r_beat}),
@@ -341,7 +405,7 @@ module alc_dma_rd
       out_valid_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        if (pipe_push && pipe_client_q == ClientWidth'(c)) begin
+        if (pipe_push && pipe_owner_q[c]) begin
           out_valid_q[c] <= 1'b1;
         end else if (out_pop[c]) begin
           out_valid_q[c] <= 1'b0;
@@ -352,7 +416,7 @@ module alc_dma_rd
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      if (pipe_push && pipe_client_q == ClientWidth'(c)) begin
+      if (pipe_push && pipe_owner_q[c]) begin
         out_beat_q[c] <= pipe_beat;
       end
     end
@@ -364,6 +428,27 @@ module alc_dma_rd
   // ==========================================================================
   // Slot table, queues and counters
   // ==========================================================================
+
+  // Arrived beats not yet fetched. Each client's bursts arrive in request
+  // order, so a beat is waiting for it exactly when its count is not zero.
+  // The fetch and the drop come late in the cycle, so the possible counts
+  // are formed first and the fetch only selects one.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      ready_t same;
+      same = ready_q[c] + ReadyWidth'(r_valid_q && r_client == ClientWidth'(c));
+      if (fetch_take && fetch_grant[c]) begin
+        ready_d[c]   = same - 1'b1;
+        waiting_d[c] = (same != ReadyWidth'(1));
+      end else if (pipe_drop && pipe_owner_q[c]) begin
+        ready_d[c]   = same + 1'b1;
+        waiting_d[c] = 1'b1;
+      end else begin
+        ready_d[c]   = same;
+        waiting_d[c] = (same != '0);
+      end
+    end
+  end
 
   always_comb begin
     slot_busy_d = slot_busy_q;
@@ -387,6 +472,7 @@ module alc_dma_rd
       fetch_beat_q  <= '0;
       dlv_beat_q    <= '0;
       ready_q       <= '0;
+      waiting_q     <= '0;
       outstanding_q <= '0;
     end else begin
       slot_busy_q <= slot_busy_d;
@@ -410,36 +496,33 @@ module alc_dma_rd
         end
       end
 
-      // fetch, or back to the committed position after a drop
-      if (fetch_any) begin
-        if (fetch_end) begin
-          fetch_beat_q[fetch_client] <= '0;
-          fetch_ptr_q[fetch_client]  <= fetch_ptr_q[fetch_client] + 1'b1;
-        end else begin
-          fetch_beat_q[fetch_client] <= fetch_beat + 1'b1;
-        end
-      end
-      if (pipe_drop) begin
-        fetch_beat_q[pipe_client_q] <= dlv_beat_q[pipe_client_q];
-        fetch_ptr_q[pipe_client_q]  <= dlv_ptr_q[pipe_client_q];
-      end
-
-      // commit
-      if (pipe_push) begin
-        if (pipe_last_q) begin
-          dlv_beat_q[pipe_client_q] <= '0;
-          dlv_ptr_q[pipe_client_q]  <= dlv_ptr_q[pipe_client_q] + 1'b1;
-        end else begin
-          dlv_beat_q[pipe_client_q] <= dlv_beat_q[pipe_client_q] + 1'b1;
-        end
-      end
-
-      // arrived beats not yet fetched
       for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        ready_q[c] <= ready_q[c] + ReadyWidth'(r_valid_q && r_client == ClientWidth'(c)) +
-                      ReadyWidth'(pipe_drop && pipe_client_q == ClientWidth'(c)) -
-                      ReadyWidth'(fetch_any && fetch_client == ClientWidth'(c));
+        // fetch, or back to the committed position after a drop
+        if (fetch_take && fetch_grant[c]) begin
+          if (head_end[c]) begin
+            fetch_beat_q[c] <= '0;
+            fetch_ptr_q[c]  <= fetch_ptr_q[c] + 1'b1;
+          end else begin
+            fetch_beat_q[c] <= fetch_beat_q[c] + 1'b1;
+          end
+        end else if (pipe_drop && pipe_owner_q[c]) begin
+          fetch_beat_q[c] <= dlv_beat_q[c];
+          fetch_ptr_q[c]  <= dlv_ptr_q[c];
+        end
+
+        // commit
+        if (pipe_push && pipe_owner_q[c]) begin
+          if (pipe_last_q) begin
+            dlv_beat_q[c] <= '0;
+            dlv_ptr_q[c]  <= dlv_ptr_q[c] + 1'b1;
+          end else begin
+            dlv_beat_q[c] <= dlv_beat_q[c] + 1'b1;
+          end
+        end
       end
+
+      ready_q   <= ready_d;
+      waiting_q <= waiting_d;
 
       outstanding_q <= outstanding_q + OutstandingWidth'(req_take) -
                        OutstandingWidth'(r_valid_q && r_end);
@@ -466,11 +549,13 @@ module alc_dma_rd
                     int'(r_id_q) < NUM_CLIENTS && rx_ptr_q[r_client] != alloc_ptr_q[r_client])
   `ALC_ASSERT_IMPLY(a_r_slot_owned, r_valid_q, slot_busy_q[r_entry.slot])
   `ALC_ASSERT_IMPLY(a_r_last_match, r_valid_q, r_last_q == r_end)
-  `ALC_ASSERT_IMPLY(a_fetch_arrived, fetch_any,
-                    slot_busy_q[fetch_entry.slot] &&
-                    (fetch_ptr_q[fetch_client] != rx_ptr_q[fetch_client] ||
-                     fetch_beat < rx_beat_q[fetch_client]))
-  `ALC_ASSERT_IMPLY(a_drop_other, pipe_drop, fetch_client != pipe_client_q)
+  `ALC_ASSERT(a_fetch_onehot, $onehot0(fetch_grant))
+  `ALC_ASSERT(a_fetch_grant_waiting, (fetch_grant & ~waiting_q) == '0)
+  `ALC_ASSERT(a_fetch_grant_any, (fetch_grant != '0) == fetch_any)
+  `ALC_ASSERT_IMPLY(a_fetch_stalled_last, (fetch_grant & stalled_q) != '0, fetch_active == '0)
+  `ALC_ASSERT(a_pipe_owner_onehot, $onehot0(pipe_owner_q))
+  `ALC_ASSERT_IMPLY(a_pipe_owner_set, pipe_valid_q, pipe_owner_q != '0)
+  `ALC_ASSERT_IMPLY(a_drop_other, pipe_drop, (fetch_grant & pipe_owner_q) == '0)
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
     `ALC_ASSERT_HANDSHAKE(a_req_hold, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c])
@@ -480,8 +565,12 @@ module alc_dma_rd
     `ALC_ASSERT(a_queue_range, (alloc_ptr_q[c] - dlv_ptr_q[c]) <= queue_ptr_t'(CLIENT_SLOTS))
     `ALC_ASSERT(a_rx_order, (rx_ptr_q[c] - dlv_ptr_q[c]) <= (alloc_ptr_q[c] - dlv_ptr_q[c]))
     `ALC_ASSERT_IMPLY(a_ready_queued, ready_q[c] != '0, fetch_ptr_q[c] != alloc_ptr_q[c])
-    `ALC_ASSERT_IMPLY(a_fetch_committed, !(pipe_valid_q && pipe_client_q == ClientWidth'(c)),
+    `ALC_ASSERT(a_waiting_count, waiting_q[c] == (ready_q[c] != '0))
+    `ALC_ASSERT_IMPLY(a_fetch_committed, !(pipe_valid_q && pipe_owner_q[c]),
                       fetch_ptr_q[c] == dlv_ptr_q[c] && fetch_beat_q[c] == dlv_beat_q[c])
+    `ALC_ASSERT_IMPLY(a_fetch_arrived, fetch_take && fetch_grant[c],
+                      slot_busy_q[head_entry[c].slot] &&
+                      (fetch_ptr_q[c] != rx_ptr_q[c] || fetch_beat_q[c] < rx_beat_q[c]))
     `ALC_ASSERT_HANDSHAKE(a_out_hold, rd_valid_o[c], rd_ready_i[c], rd_beat_o[c])
   end
 
@@ -501,9 +590,11 @@ module alc_dma_rd
   `ALC_ASSERT_IMPLY(a_r_order, r_valid_q,
                     slot_owner_q[r_entry.slot] == r_client &&
                     slot_seq_q[r_entry.slot] == rx_ptr_q[r_client])
-  `ALC_ASSERT_IMPLY(a_fetch_order, fetch_any,
-                    slot_owner_q[fetch_entry.slot] == fetch_client &&
-                    slot_seq_q[fetch_entry.slot] == fetch_ptr_q[fetch_client])
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_order_checks
+    `ALC_ASSERT_IMPLY(a_fetch_order, fetch_take && fetch_grant[c],
+                      slot_owner_q[head_entry[c].slot] == ClientWidth'(c) &&
+                      slot_seq_q[head_entry[c].slot] == fetch_ptr_q[c])
+  end
 `endif
 
 endmodule
