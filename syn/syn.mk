@@ -146,9 +146,12 @@ pnr-slice-floorplan:
 # ----------------------------------------------------------------------------
 
 SYN_GL_DIR     := $(SYN_BUILD)/gl
+SYN_GL_BUILD   := $(SYN_GL_DIR)/verilator
 SYN_CELLS      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SYN_LIBERTY    := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 SYN_GL_MACROS  := dv/ram/alc_fakeram_model.sv dv/ram/alc_fakeregfile_model.sv
+SYN_GL_DEPS    := syn/gl/gl_cells.py syn/gl/gl_bind.py rtl/alc_pkg.sv $(SYN_GL_MACROS) $(TB_SV) \
+                  $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h)
 SYN_GL_TESTS   ?= $(shell awk '$$5 == "top" && ($$2 == "c2" || $$2 == "c4") {print $$1}' $(TB_LIST))
 
 .PHONY: gl-top gl-reset
@@ -156,41 +159,43 @@ SYN_GL_TESTS   ?= $(shell awk '$$5 == "top" && ($$2 == "c2" || $$2 == "c4") {pri
 # Verilator takes superlinear time over cell instances, so every standard
 # cell is written in place from its Liberty function before the build. The
 # C++ is compiled at -O0 to keep the build short, which makes the runs
-# several times slower. The testbench sets the RTL parameters of
-# alc_top, which the netlist no longer has, so a missing parameter is not an
-# error here. A run that checks no extrinsic write fails, because the smoke
-# job is larger than this build and is only rejected.
-gl-top:
-	@test -f $(SYN_LAYOUT_NETLIST) || { echo "gl-top: run make pnr-synth first"; exit 1; }
-	@mkdir -p $(SYN_GL_DIR)/verilator
+# several times slower. The testbench sets the RTL parameters of alc_top,
+# which the netlist no longer has, so a missing parameter is not an error.
+$(SYN_GL_BUILD)/Vtb_top: $(SYN_LAYOUT_NETLIST) $(SYN_GL_DEPS)
+	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	  $(SYN_PYTHON) syn/gl/gl_cells.py $(SYN_LAYOUT_NETLIST) $(SYN_GL_DIR)/verilator/gl_netlist.v \
-	    $(SYN_LIBERTY) && \
-	  $(SYN_PYTHON) syn/gl/gl_bind.py $(SYN_LAYOUT_NETLIST) $(SYN_GL_DIR)/verilator/gl_bind.sv && \
+	  $(SYN_PYTHON) syn/gl/gl_cells.py $(SYN_LAYOUT_NETLIST) $(@D)/gl_netlist.v $(SYN_LIBERTY) && \
+	  $(SYN_PYTHON) syn/gl/gl_bind.py $(SYN_LAYOUT_NETLIST) $(@D)/gl_bind.sv && \
 	  $(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -GNUM_CORES=2 -GMAX_COUPLES=512 \
 	    -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
-	    rtl/alc_pkg.sv $(SYN_GL_MACROS) $(SYN_GL_DIR)/verilator/gl_netlist.v \
-	    $(SYN_GL_DIR)/verilator/gl_bind.sv $(TB_SV) $(TB_C) \
-	    --Mdir $(SYN_GL_DIR)/verilator -o Vtb_top > $(SYN_GL_DIR)/verilator/build.log 2>&1 || \
-	    { tail -n 40 $(SYN_GL_DIR)/verilator/build.log; exit 1; }; \
+	    rtl/alc_pkg.sv $(SYN_GL_MACROS) $(@D)/gl_netlist.v $(@D)/gl_bind.sv $(TB_SV) $(TB_C) \
+	    --Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }; \
 	  echo "gl-top: built in $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); fail=0; writes=0; \
+
+$(SYN_LAYOUT_NETLIST):
+	@echo "gl: run make pnr-synth first"; exit 1
+
+# The smoke job is larger than this build and is only rejected, so a run
+# that checks no extrinsic write fails.
+gl-top: $(SYN_GL_BUILD)/Vtb_top
+	@start=$$(date +%s); fail=0; tests=0; writes=0; \
 	for name in $(SYN_GL_TESTS); do \
 	  read -r seed cycles < <(awk -v name=$$name '$$1 == name {print $$3, $$4}' $(TB_LIST)); \
-	  log=$(SYN_GL_DIR)/verilator/$$name.log; \
-	  $(SYN_GL_DIR)/verilator/Vtb_top +TEST=$$name +MAX_CYCLES=$${cycles:-400000} \
+	  log=$(SYN_GL_BUILD)/$$name.log; \
+	  $(SYN_GL_BUILD)/Vtb_top +TEST=$$name +MAX_CYCLES=$${cycles:-400000} \
 	    +verilator+seed+$${seed:-1} +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
 	  checked=$$(sed -n 's/.* records, \([0-9]*\) extrinsic .*/\1/p' $$log | tail -n 1); \
-	  writes=$$(( writes + $${checked:-0} )); \
+	  tests=$$(( tests + 1 )); writes=$$(( writes + $${checked:-0} )); \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then \
-	    echo "PASS: gl-top $$name, $${checked:-0} extrinsic writes checked"; \
+	    echo "pass: gl-top $$name, $${checked:-0} extrinsic writes checked"; \
 	  else \
 	    grep -m 8 "ERROR\|FAIL\|Error" $$log; echo "FAIL: gl-top $$name (see $$log)"; fail=1; \
 	  fi; \
 	done; \
 	echo "gl-top: ran in $$(( $$(date +%s) - start )) s"; \
 	if [ $$writes -eq 0 ]; then echo "FAIL: gl-top checked no extrinsic write"; exit 1; fi; \
-	exit $$fail
+	[ $$fail -eq 0 ] || exit 1; \
+	echo "PASS: gl-top, $$tests tests, $$writes extrinsic writes checked"
 
 gl-reset:
 	@test -f $(SYN_LAYOUT_NETLIST) || { echo "gl-reset: run make pnr-synth first"; exit 1; }

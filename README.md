@@ -75,7 +75,7 @@ make lint test elab formal coverage mutants
 | `make timing-layout`, `make timing-slice` | OpenSTA at the slow corner on those netlists, no wires, ideal clock |
 | `make synth` | the 16-core build, the slice synthesized once and the top read with it as a black box, cells, macros and timing |
 | `make pnr`, `make pnr-check` | layout of the two-core build with the slice hardened as a block, and the check of its reports |
-| `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under one top-level test |
+| `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under the top-level tests of the two and four-core builds |
 
 The builds are listed in `rtl/alc_full.f` (16 cores, 2,048 couples),
 `rtl/alc_layout.f` (2 cores, 512 couples) and `rtl/alc_small.f` (4 cores,
@@ -113,6 +113,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | -204.1 ps, 188 endpoints failing, all in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
+| gate-level top-level tests, two-core netlist, Verilator | 16 of 16 pass, 203,596 extrinsic and as many decision writes checked | | `make gl-top` |
+| gate-level build and run time, 8 cores shared with other jobs | 348 s to build and 738 s to run the 16 tests, 18 minutes in all | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (18 cover groups, 6 log matches) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
@@ -125,6 +127,12 @@ The accuracy study counts at least 100 frame errors at each point. Its
 the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 6/7), 1.0 and 1.25 (4-bit), in natural-log LLR units.
 
+The gate-level tests run on the flat netlist of `make pnr-synth`, in which
+`syn/gl/gl_cells.py` writes every standard cell in place from its Liberty
+function, with the testbench and scoreboard of `make test-top` unchanged.
+The smoke job has 752 couples, which the 512-couple netlist rejects as the C
+model expects, so on the netlist the smoke test checks only the rejection.
+
 ## Known issues
 
 Each item below is a missed target, an unfinished check or a weakness that
@@ -136,7 +144,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not run | `make pnr` is set up with the slice hardened as a block but has not been run, because one slice is above the 60,000 cells that fit the memory of a layout run here. Only the floorplan of an earlier, larger slice was tried (`make pnr-slice-floorplan`) |
 | 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
-| gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of an earlier 300,000-cell netlist and has not been tried on the present one, so no netlist has passed a scoreboard test |
+| gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond takes about a minute. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
