@@ -15,7 +15,7 @@ module alc_fv_jobq
   parameter  int unsigned CRING_LOG2 = 2,
   localparam int unsigned SlotBits   = 2,
   localparam int unsigned NumSlots   = 1 << SlotBits,
-  localparam int unsigned CountWidth = 3,
+  localparam int unsigned CountWidth = $clog2(2 * NUM_CORES + 13),
   localparam int unsigned WaitWidth  = 6,
   localparam int unsigned AgeWidth   = 8
 ) (
@@ -441,6 +441,322 @@ module alc_fv_jobq
   `ALC_ASSERT(a_fv_count_order, written_q <= passed_q)
 
   // ==========================================================================
+  // Job census
+  // ==========================================================================
+
+  // Every passed job sits in exactly one spot between the fetch queues and
+  // the record ring writer. The census counts them by ring and slot and must
+  // match the shadow counters, which makes the exactly-once checks
+  // inductive. The sizes below are those of alc_jobq_fetch at four reads
+  // and alc_jobq_cmpl at a two-record queue.
+  localparam int unsigned ReadDepth   = 4;
+  localparam int unsigned NumBuffers  = ReadDepth + ALC_NUM_RINGS - 1;
+  localparam int unsigned BufferWidth = $clog2(NumBuffers);
+  localparam int unsigned QueueWidth  = $clog2(NumBuffers + 1);
+  localparam int unsigned RecDepth    = 2;
+  localparam int unsigned QueueSpots  = ALC_NUM_RINGS * NumBuffers;
+  localparam int unsigned LaterSpots  = 2 + NUM_CORES * CoreDepth + RecDepth;
+  localparam int unsigned NumSpots    = QueueSpots + LaterSpots;
+  localparam int unsigned JobsWidth   = 8;
+
+  typedef struct packed {
+    logic [ALC_RING_W-1:0]  ring;
+    logic [ALC_SLOT_W-1:0]  slot;
+    logic [BufferWidth-1:0] index;
+  } order_t;
+
+  typedef struct packed {
+    logic [ALC_SLOT_W-1:0] slot;
+    logic [ALC_RING_W-1:0] ring;
+    alc_status_e           status;
+    logic [ALC_TAG_W-1:0]  tag;
+  } stored_key_t;
+
+  // fetch state
+  order_t [    ReadDepth-1:0]                                  order_mem;
+  logic   [              1:0]                                  order_rd;
+  logic   [              1:0]                                  order_wr;
+  logic   [              2:0]                                  order_count;
+  logic   [ALC_NUM_RINGS-1:0][NumBuffers-1:0][BufferWidth-1:0] queue_mem;
+  logic   [ALC_NUM_RINGS-1:0][             BufferWidth-1:0]    queue_rd;
+  logic   [ALC_NUM_RINGS-1:0][             BufferWidth-1:0]    queue_wr;
+  logic   [ALC_NUM_RINGS-1:0][              QueueWidth-1:0]    queue_count;
+  logic   [   NumBuffers-1:0][              ALC_SLOT_W-1:0]    entry_slot;
+  logic   [   NumBuffers-1:0]                                  used;
+
+  assign order_mem   = u_dut.u_fetch.u_order_fifo.mem_q;
+  assign order_rd    = u_dut.u_fetch.u_order_fifo.rd_ptr_q;
+  assign order_wr    = u_dut.u_fetch.u_order_fifo.wr_ptr_q;
+  assign order_count = u_dut.u_fetch.u_order_fifo.count_q;
+  assign entry_slot  = u_dut.u_fetch.entry_slot_q;
+  assign used        = u_dut.u_fetch.used_q;
+
+  for (genvar ring = 0; ring < ALC_NUM_RINGS; ring++) begin : g_queue_view
+    assign queue_mem[ring]   = u_dut.u_fetch.g_queue[ring].u_queue.mem_q;
+    assign queue_rd[ring]    = u_dut.u_fetch.g_queue[ring].u_queue.rd_ptr_q;
+    assign queue_wr[ring]    = u_dut.u_fetch.g_queue[ring].u_queue.wr_ptr_q;
+    assign queue_count[ring] = u_dut.u_fetch.g_queue[ring].u_queue.count_q;
+  end
+
+  // record queue state
+  stored_key_t [RecDepth-1:0] rec_key;
+  logic                       rec_rd;
+  logic                       rec_wr;
+  logic [1:0]                 rec_count;
+  logic [1:0]                 writer_state;
+
+  for (genvar entry = 0; entry < RecDepth; entry++) begin : g_rec_view
+    assign rec_key[entry] =
+        stored_key_t'(u_dut.u_cmpl.u_rec_fifo.mem_q[entry][$bits(stored_key_t)-1:0]);
+  end
+
+  assign rec_rd       = u_dut.u_cmpl.u_rec_fifo.rd_ptr_q;
+  assign rec_wr       = u_dut.u_cmpl.u_rec_fifo.wr_ptr_q;
+  assign rec_count    = u_dut.u_cmpl.u_rec_fifo.count_q;
+  assign writer_state = u_dut.u_cmpl.state_q;
+
+  // Entries are taken by storage position, not by age, so a push or a pop
+  // changes the census at one position only.
+  function automatic logic held_entry(input int unsigned position, input int unsigned read,
+                                      input int unsigned count, input int unsigned depth);
+    int unsigned distance;
+    distance = (position >= read) ? position - read : position + depth - read;
+    return distance < count;
+  endfunction
+
+  // spots, queue entries first
+  logic [NumSpots-1:0]                 spot_valid;
+  logic [NumSpots-1:0][ALC_RING_W-1:0] spot_ring;
+  logic [NumSpots-1:0][ALC_SLOT_W-1:0] spot_slot;
+
+  always_comb begin
+    int unsigned spot;
+    int unsigned index;
+    spot_valid = '0;
+    spot_ring  = '0;
+    spot_slot  = '0;
+
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      for (int unsigned position = 0; position < NumBuffers; position++) begin
+        spot  = ring * NumBuffers + position;
+        index = int'(queue_mem[ring][position]);
+        spot_valid[spot] = held_entry(position, int'(queue_rd[ring]), int'(queue_count[ring]),
+                                      NumBuffers);
+        spot_ring[spot]  = ALC_RING_W'(ring);
+        spot_slot[spot]  = (index < NumBuffers) ? entry_slot[index] : '1;
+      end
+    end
+
+    spot = QueueSpots;
+    spot_valid[spot] = (u_dut.u_valid.state_q != 3'd0);
+    spot_ring[spot]  = u_dut.u_valid.ctx_q.ring;
+    spot_slot[spot]  = u_dut.u_valid.ctx_q.slot;
+
+    spot = spot + 1;
+    spot_valid[spot] = u_dut.held_valid_q;
+    spot_ring[spot]  = u_dut.held_q.ring;
+    spot_slot[spot]  = u_dut.held_q.slot;
+
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      for (int unsigned entry = 0; entry < CoreDepth; entry++) begin
+        spot = QueueSpots + 2 + core * CoreDepth + entry;
+        spot_valid[spot] = (entry < int'(held_q[core]));
+        spot_ring[spot]  = jobs_q[core][entry].ring;
+        spot_slot[spot]  = jobs_q[core][entry].slot;
+      end
+    end
+
+    for (int unsigned position = 0; position < RecDepth; position++) begin
+      spot = QueueSpots + 2 + NUM_CORES * CoreDepth + position;
+      spot_valid[spot] = held_entry(position, int'(rec_rd), int'(rec_count), RecDepth);
+      spot_ring[spot]  = rec_key[position].ring;
+      spot_slot[spot]  = rec_key[position].slot;
+    end
+  end
+
+  // counts by key and by ring
+  count_t                                   census;
+  logic                                     stray;
+  logic [ALC_NUM_RINGS-1:0][JobsWidth-1:0]  ring_census;
+  logic [CountWidth-1:0]                    open_total;
+
+  always_comb begin
+    census      = '0;
+    stray       = 1'b0;
+    ring_census = '0;
+    open_total  = '0;
+    for (int unsigned spot = 0; spot < NumSpots; spot++) begin
+      if (spot_valid[spot]) begin
+        if ((int'(spot_ring[spot]) >= NUM_RINGS) ||
+            (spot_slot[spot] >= ALC_SLOT_W'(NumSlots))) begin
+          stray = 1'b1;
+        end
+        for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+          for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+            if ((spot_ring[spot] == ALC_RING_W'(ring)) &&
+                (spot_slot[spot] == ALC_SLOT_W'(slot))) begin
+              census[ring][slot] = census[ring][slot] + 1'b1;
+            end
+          end
+        end
+        if (spot >= QueueSpots) begin
+          ring_census[spot_ring[spot]] = ring_census[spot_ring[spot]] + 1'b1;
+        end
+      end
+    end
+    for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        open_total = open_total + open_q[ring][slot];
+      end
+    end
+  end
+
+  // Buffers named by reads in flight or by queue entries. Every buffer has
+  // at most one holder, checked pairwise to keep the proof free of sums.
+  localparam int unsigned HolderSpots = ReadDepth + QueueSpots;
+  localparam int unsigned HolderWidth = $clog2(HolderSpots + 1);
+
+  logic [HolderSpots-1:0]                  holder_valid;
+  logic [HolderSpots-1:0][BufferWidth-1:0] holder_index;
+  logic [NumBuffers-1:0]                   held_buffer;
+  logic                                    bad_index;
+  logic                                    shared_buffer;
+  logic [HolderWidth-1:0]                  buffers_held;
+
+  always_comb begin
+    for (int unsigned position = 0; position < ReadDepth; position++) begin
+      holder_valid[position] = held_entry(position, int'(order_rd), int'(order_count), ReadDepth);
+      holder_index[position] = order_mem[position].index;
+    end
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      for (int unsigned position = 0; position < NumBuffers; position++) begin
+        holder_valid[ReadDepth+ring*NumBuffers+position] = spot_valid[ring*NumBuffers+position];
+        holder_index[ReadDepth+ring*NumBuffers+position] = queue_mem[ring][position];
+      end
+    end
+
+    held_buffer   = '0;
+    bad_index     = 1'b0;
+    shared_buffer = 1'b0;
+    for (int unsigned first = 0; first < HolderSpots; first++) begin
+      if (holder_valid[first]) begin
+        if (int'(holder_index[first]) >= NumBuffers) begin
+          bad_index = 1'b1;
+        end
+        for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+          if (int'(holder_index[first]) == buffer) begin
+            held_buffer[buffer] = 1'b1;
+          end
+        end
+        for (int unsigned second = first + 1; second < HolderSpots; second++) begin
+          if (holder_valid[second] && (holder_index[first] == holder_index[second])) begin
+            shared_buffer = 1'b1;
+          end
+        end
+      end
+    end
+
+    buffers_held = HolderWidth'(order_count);
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      buffers_held = buffers_held + HolderWidth'(queue_count[ring]);
+    end
+  end
+
+  // reads in flight, in request order
+  logic order_keys_ok;
+  logic indices_ok;
+
+  always_comb begin
+    order_keys_ok = 1'b1;
+    for (int unsigned position = 0; position < ReadDepth; position++) begin
+      if (held_entry(position, int'(order_rd), int'(order_count), ReadDepth) &&
+          ((int'(order_mem[position].ring) >= NUM_RINGS) ||
+           (order_mem[position].slot >= ALC_SLOT_W'(NumSlots)))) begin
+        order_keys_ok = 1'b0;
+      end
+    end
+    indices_ok = 1'b1;
+    for (int unsigned ring = 0; ring < NUM_RINGS; ring++) begin
+      if ((u_dut.u_fetch.fetch_q[ring] >= ALC_SLOT_W'(NumSlots)) ||
+          (u_dut.u_fetch.cons_q[ring] >= ALC_SLOT_W'(NumSlots)) ||
+          (log2size_q[ring] > ALC_LOG2SIZE_W'(2))) begin
+        indices_ok = 1'b0;
+      end
+    end
+  end
+
+  // FIFO pointers
+  logic pointers_ok;
+
+  always_comb begin
+    int unsigned position;
+    pointers_ok = (order_count <= 3'(ReadDepth)) && (order_wr == order_rd + order_count[1:0]) &&
+                  (rec_count <= 2'(RecDepth)) && (rec_wr == (rec_rd ^ rec_count[0]));
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      position = int'(queue_rd[ring]) + int'(queue_count[ring]);
+      if (position >= NumBuffers) begin
+        position = position - NumBuffers;
+      end
+      if ((int'(queue_rd[ring]) >= NumBuffers) || (int'(queue_wr[ring]) != position)) begin
+        pointers_ok = 1'b0;
+      end
+    end
+  end
+
+  // pending aborts
+  logic aborts_ok;
+
+  always_comb begin
+    aborts_ok = 1'b1;
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      if (u_dut.abort_done_q[ring] && (u_dut.ring_jobs_q[ring] != '0)) begin
+        aborts_ok = 1'b0;
+      end
+    end
+  end
+
+  // core models
+  logic cores_ok;
+
+  always_comb begin
+    cores_ok = 1'b1;
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (held_q[core] > 2'(CoreDepth)) begin
+        cores_ok = 1'b0;
+      end
+    end
+  end
+
+  // registered pick of the fetch stage
+  logic [ ALC_RING_W-1:0] offer_ring;
+  logic [BufferWidth-1:0] offer_index;
+
+  assign offer_ring  = u_dut.u_fetch.sel_ring_q;
+  assign offer_index = u_dut.u_fetch.sel_index_q;
+
+  `ALC_ASSERT(a_fv_census_keys, (census == open_q) && !stray)
+  `ALC_ASSERT(a_fv_census_rings, ring_census == u_dut.ring_jobs_q)
+  `ALC_ASSERT(a_fv_census_total, (passed_q - written_q) == 32'(open_total))
+  `ALC_ASSERT(a_fv_census_buffers, !bad_index && !shared_buffer && (held_buffer == used) &&
+                                   (buffers_held + HolderWidth'(u_dut.u_fetch.free_count) ==
+                                    HolderWidth'(NumBuffers)))
+  `ALC_ASSERT(a_fv_census_offer, !(u_dut.u_fetch.sel_valid_q && used[offer_index]) ||
+                                 ((queue_count[offer_ring] != '0) &&
+                                  (queue_mem[offer_ring][queue_rd[offer_ring]] == offer_index)))
+  `ALC_ASSERT(a_fv_census_pointers, pointers_ok)
+  `ALC_ASSERT(a_fv_census_indices, order_keys_ok && indices_ok)
+  `ALC_ASSERT(a_fv_census_reads,
+              (4'(order_count) == 4'(bursts_q) + 4'(u_dut.u_fetch.req_valid_q)) &&
+              (u_dut.u_fetch.beat_q == beat_q))
+  `ALC_ASSERT(a_fv_census_valid, u_dut.u_valid.state_q <= 3'd4)
+  `ALC_ASSERT(a_fv_census_writer, ((writer_state == 2'd0) || (rec_count != '0)) &&
+                                  (wr_open_q == (writer_state == 2'd3)))
+  `ALC_ASSERT(a_fv_census_local, !u_dut.local_pending_q ||
+                                 (u_dut.local_held_q ? u_dut.held_aborted : u_dut.rej_valid))
+  `ALC_ASSERT(a_fv_census_aborts, aborts_ok)
+  `ALC_ASSERT(a_fv_census_cores, cores_ok)
+
+  // ==========================================================================
   // Job bound
   // ==========================================================================
 
@@ -549,6 +865,7 @@ module alc_fv_jobq
 
   `ALC_FV_COVER(c_fv_record_written, written)
   `ALC_FV_COVER(c_fv_abort_record, written && (record.status == ALC_ST_ABORTED))
+  `ALC_FV_COVER(c_fv_ring_wrap, written && (written_q == 32'((1 << CRING_LOG2) - 1)))
 
   // a decoded job needs more cycles than the bounded runs reach
   if (BOUND != 0) begin : g_job_covers

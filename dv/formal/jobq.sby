@@ -3,35 +3,74 @@
 # ============================================================================
 
 [tasks]
-once
-cover
-bound
-bound_cover
+once : default
+deep : default
+cover : default
+bound : default
+bound_cover : default
+rings
+wrap
 
 [options]
-once: mode bmc
-once: depth 22
+once: mode prove
+once: depth 2
+rings: mode prove
+rings: depth 2
+deep: mode bmc
+deep: depth 48
+wrap: mode cover
+wrap: depth 40
 cover: mode cover
 cover: depth 18
 bound: mode prove
 bound_cover: mode cover
 bound_cover: depth 12
+wrap: vcd off
 cover: vcd off
 bound_cover: vcd off
-timeout 900
+~rings: timeout 900
+rings: timeout 3000
 
 [engines]
 once: smtbmc bitwuzla
+rings: smtbmc bitwuzla
+deep: smtbmc bitwuzla
+wrap: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 bound: abc pdr
 bound_cover: smtbmc bitwuzla
 
 [script]
-once: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+once: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+deep: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+rings: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+wrap: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 bound: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 bound_cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 prep -top alc_fv_jobq
+
+# The record proofs free the descriptor words, the validation verdict and
+# the remainder and gcd units. Any descriptor and profile can come from
+# memory, so this only widens the behaviour and leaves the ring, slot and
+# handshake paths intact. The checks inside the freed units go with them.
+once: cutpoint n:u_dut.u_fetch.desc_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+rings: cutpoint n:u_dut.u_fetch.desc_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+deep: cutpoint n:u_dut.u_fetch.desc_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+wrap: cutpoint n:u_dut.u_fetch.desc_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+deep: delete t:$check n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* n:u_dut.u_valid.a_valid_check_steps %u %i
+
+# The unbounded proof keeps the harness checks that the census makes
+# inductive. The 32-bit pass count wraps, so its order check is replaced by
+# a_fv_census_total. The RTL assertions, among them a_jobq_exactly_once on
+# 64-bit counts, and the watched record are checked by the deep task and in
+# the Verilator replay.
+once: delete t:$check n:u_dut.* %i
+rings: delete t:$check n:u_dut.* %i
+once: delete n:a_fv_watch_record n:a_fv_count_order
+rings: delete n:a_fv_watch_record n:a_fv_count_order
+wrap: delete t:$check n:u_dut.* n:a_fv_* %u n:c_fv_record_written %u n:c_fv_abort_record %u %i
+cover: delete n:c_fv_ring_wrap n:a_fv_census_*
 
 # The job bound runs with the fetch and validation stages cut loose, so a
 # job reaches dispatch at any cycle. Their handshake is assumed in the
@@ -40,8 +79,8 @@ bound: cutpoint n:u_dut.u_valid.* n:u_dut.u_fetch.* %u n:*clk_i n:*rst_ni %u %d
 bound_cover: cutpoint n:u_dut.u_valid.* n:u_dut.u_fetch.* %u n:*clk_i n:*rst_ni %u %d
 bound: delete t:$check n:*.a_* %i
 bound_cover: delete t:$check n:*.a_* %i
-bound: delete n:a_fv_watch_record n:a_fv_pass_slot n:a_fv_none_lost n:a_fv_no_stray_record n:a_fv_no_overflow n:a_fv_count_order
-bound_cover: delete n:c_fv_* n:a_fv_watch_record n:a_fv_pass_slot n:a_fv_none_lost n:a_fv_no_stray_record n:a_fv_no_overflow n:a_fv_count_order
+bound: delete n:a_fv_watch_record n:a_fv_pass_slot n:a_fv_none_lost n:a_fv_no_stray_record n:a_fv_no_overflow n:a_fv_count_order n:a_fv_census_*
+bound_cover: delete n:c_fv_* n:a_fv_watch_record n:a_fv_pass_slot n:a_fv_none_lost n:a_fv_no_stray_record n:a_fv_no_overflow n:a_fv_count_order n:a_fv_census_*
 
 [files]
 build/formal/src/alc_assert.svh

@@ -2,7 +2,7 @@
 # test.mk : SymbiYosys proofs and their Verilator replay
 # ============================================================================
 
-.PHONY: formal
+.PHONY: formal formal-deep
 
 # The proofs run side by side, each with two engines, and are judged after
 # all have ended.
@@ -54,6 +54,33 @@ formal:
 	  else \
 	    tail -n 20 $$out/sim/$$t.build.log $$log 2>/dev/null | tail -n 20; \
 	    echo "FAIL tb_fv_$$t"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
+
+# The exactly-once proof with two rings and the cover that fills the
+# completion ring run longer than CI allows, so they have their own target.
+JOBQ_DEEP_TASKS := rings wrap
+
+formal-deep:
+	@set -e; out=$(or $(BUILD),build)/formal; mkdir -p $$out/src; \
+	[ "$$out" = build/formal ] || { echo "FAIL formal-deep: sby files expect build/formal"; exit 1; }; \
+	for f in rtl/*.sv rtl/*.svh; do \
+	  sed "s/\$$onehot0(\([A-Za-z_][A-Za-z_0-9]*\))/((\1 \& (\1 - 1'b1)) == '0)/g" \
+	    $$f > $$out/src/$$(basename $$f); \
+	done; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp timeout 3300 sby -f -j 2 --prefix $$out/jobq dv/formal/jobq.sby $(JOBQ_DEEP_TASKS) \
+	  > $$out/jobq_deep.log 2>&1 || true; \
+	echo "formal-deep: sby ran $$(( $$(date +%s) - start )) s"; \
+	fail=0; \
+	for t in $(JOBQ_DEEP_TASKS); do \
+	  if grep -q "jobq_$$t\] DONE (PASS" $$out/jobq_deep.log; then \
+	    secs=$$(grep -h "jobq_$$t\] summary: Elapsed clock" $$out/jobq_deep.log | sed 's/.*(\([0-9]*\))$$/\1/'); \
+	    echo "PASS formal-deep jobq $$t ($$secs s)"; \
+	  else \
+	    grep -E "jobq_$$t\].*(failed|ERROR|UNKNOWN|TIMEOUT|rror:)" $$out/jobq_deep.log | tail -n 8; \
+	    echo "FAIL formal-deep jobq $$t"; fail=1; \
 	  fi; \
 	done; \
 	exit $$fail
