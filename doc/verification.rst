@@ -75,7 +75,7 @@ perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
                    perf_latency_w64
 formal             fifo, rr_arb, core_ctrl, dma_wr, dma_rd_short,       SymbiYosys and Verilator
-                   dma_rd_long and their Verilator replays
+                   dma_rd_long, jobq and their Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
 coverage           data of the top-level runs, ctrl, dma, core and      Verilator with coverage
                    slice tests
@@ -377,3 +377,92 @@ Row   Line                         Test          Status    Result
 39    alc_core_fetch.sv:232        test-core     enabled   killed
 40    alc_jobq_valid.sv:331        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
+
+9. Job-queue proofs
+===================
+
+The alc_jobq harness (dv/formal/alc_fv_jobq.sv) counts, for every ring and
+slot, the descriptors that pass the consumer index and the records written
+for them. A record may only be written for a ring and slot with an open
+count, no count may wrap, and every count must be zero once no job is left
+between the fetch queues and the record writer. Together these checks state
+that every passed descriptor gets exactly one record.
+
+The record proofs free the descriptor words, the validation verdict and the
+remainder and gcd units with cutpoints. Memory can return any descriptor and
+profile, so this only adds behaviour, and the ring, slot and handshake paths
+stay exact. A ring resize restarts the slots of a ring while its older jobs
+are still in flight, so the same ring and slot can be open up to 13 times at
+one core. The counts are sized for that.
+
+The unbounded proof rests on the census invariants in the table below. They
+are asserted in the harness, so the Verilator replay checks them on all
+three of its harnesses as well.
+
+=====================  =========================================================
+Assertion              Invariant
+=====================  =========================================================
+a_fv_census_keys       The open count of every ring and slot equals its jobs in
+                       the fetch queues, the validation stage, the held job,
+                       the cores and the record queue.
+a_fv_census_rings      ring_jobs_q of every ring equals its jobs past the fetch
+                       queues.
+a_fv_census_total      Passes less records equal the sum of the open counts,
+                       modulo 2^32.
+a_fv_census_buffers    Every descriptor buffer named by a read in flight or a
+                       queue entry is used and has no second holder, and the
+                       held and free buffers add up to seven.
+a_fv_census_offer      A registered pick whose buffer is still used is the head
+                       of its ring queue.
+a_fv_census_pointers   The write pointer of every FIFO equals its read pointer
+                       plus its count.
+a_fv_census_indices    Reads in flight and ring indices stay within the harness
+                       rings and slots.
+a_fv_census_reads      The reads in flight equal the open bursts of the memory
+                       model plus the pending request, and both beat counters
+                       agree.
+a_fv_census_valid      The validation stage is in one of its five states.
+a_fv_census_writer     The record writer is busy only with a record queued, and
+                       the open write of the memory model matches its response
+                       state.
+a_fv_census_local      A local record that waits keeps its source.
+a_fv_census_aborts     ABORT_DONE is raised only with no job of its ring left.
+a_fv_census_cores      A core model holds at most two jobs.
+=====================  =========================================================
+
+The queue entries are counted by storage position and buffer sharing is
+checked pairwise, because sums over entry ages kept the induction step from
+finishing.
+
+The unbounded tasks leave out the RTL assertions and two harness checks.
+a_jobq_exactly_once and a_fv_count_order compare pass and record counts of
+64 and 32 bits, which hold only until the pass count wraps, so
+a_fv_census_total takes their place. The load checks of alc_jobq_fetch would
+need invariants of their own. The deep task checks them up to its depth,
+together with the watched record, except the checks inside the freed units.
+
+The jobq tasks are listed below with their results. The completion ring has
+four entries in every task. The wrap cover shows that a fourth record, which
+fills and wraps that ring, is written within the depth of the deep task.
+
+=======  ================  ===============  =====================================  ======  ================
+Task     Size              Engine           Result                                 Time    Target
+=======  ================  ===============  =====================================  ======  ================
+once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       180 s   make formal
+deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              105 s   make formal
+cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           591 s   make formal
+bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          207 s   make formal
+wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       89 s    make formal-deep
+rings    1 core, 2 rings   smtbmc bitwuzla  undecided, stopped at its time limit   3000 s  make formal-deep
+=======  ================  ===============  =====================================  ======  ================
+
+The rings task fails because its induction step does not finish within its
+limit of 3000 s, so make formal-deep fails and is listed in
+dv/known_failures.txt.
+
+The times are wall-clock seconds on the shared 8-core machine. The make
+formal figures are from the jobq tasks run side by side at a load average of
+about 19, and the wrap figure is from make formal-deep run alone. In a full
+make formal run at a load average of 20 to 24, once took 483 s, deep 312 s
+and the whole jobq proof 901 s. The cover task runs on the design without
+cutpoints, and most of its time goes to writing its second trace.

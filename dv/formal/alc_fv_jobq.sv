@@ -367,7 +367,9 @@ module alc_fv_jobq
   // ==========================================================================
 
   // Passes are counted where the consumer index moves and records where the
-  // completion ring write is answered without error.
+  // completion ring write is answered without error. A ring resize restarts
+  // its slots while older jobs are in flight, so a count is wide enough for
+  // every job in flight to share one ring and slot.
   typedef logic [NUM_RINGS-1:0][NumSlots-1:0][CountWidth-1:0] count_t;
 
   count_t      open_q;

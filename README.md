@@ -70,6 +70,7 @@ make lint test elab formal coverage mutants
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`) |
 | `make mutants-equiv` | the equivalence proof of the waived mutant row (eqy and sby), outside CI |
+| `make formal-deep` | the exactly-once proof of alc_jobq with two rings and the cover that fills its completion ring, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with cells per unit against the budgets |
 | `make timing-layout`, `make timing-slice` | OpenSTA at the slow corner on those netlists, no wires, ideal clock |
@@ -116,7 +117,9 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (18 cover groups, 6 log matches) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
-| proof: each passed descriptor gets exactly one record (alc_jobq) | bounded, depth 22 | | `make formal` |
+| proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 180 s | | `make formal` |
+| same, two cores and two rings, with the RTL assertions except those on the freed remainder and gcd units | bounded, depth 48 | | `make formal` |
+| depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 29 of 30, row 17 waived and proved equivalent (eqy and sby) | 30, at most two waived | `make mutants`, `make mutants-equiv` |
 
@@ -139,7 +142,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | gate-level top-level test not run | `make gl-top` was stopped after 72 minutes of Verilator elaboration of an earlier 300,000-cell netlist and has not been tried on the present one, so no netlist has passed a scoreboard test |
 | `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
-| job-queue proofs partial | Exactly-once completion is bounded at depth 22 (two cores, two rings), where a trace holds one or two records, too few to fill the four-entry completion ring. A deeper bound does not finish in CI time, because the first record is written at step 17 and each step beyond takes about a minute. A two-entry completion ring, which fills and wraps, is checked only in the Verilator replay. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
+| job-queue proofs partial | Exactly-once completion is proved unbounded only at one core and one ring, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. With two rings the same proof, in `make formal-deep` outside CI, is undecided at its limit of 3000 s, so that target fails. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
