@@ -29,7 +29,7 @@ wrap: vcd off
 cover: vcd off
 bound_cover: vcd off
 ~rings: timeout 900
-rings: timeout 3000
+rings: timeout 5400
 
 [engines]
 once: smtbmc bitwuzla

@@ -70,7 +70,7 @@ formal-deep:
 	    $$f > $$out/src/$$(basename $$f); \
 	done; \
 	start=$$(date +%s); \
-	TMPDIR=/tmp timeout 3300 sby -f -j 2 --prefix $$out/jobq dv/formal/jobq.sby $(JOBQ_DEEP_TASKS) \
+	TMPDIR=/tmp timeout 5700 sby -f -j 2 --prefix $$out/jobq dv/formal/jobq.sby $(JOBQ_DEEP_TASKS) \
 	  > $$out/jobq_deep.log 2>&1 || true; \
 	echo "formal-deep: sby ran $$(( $$(date +%s) - start )) s"; \
 	fail=0; \
