@@ -21,7 +21,7 @@ formal:
 	fail=0; \
 	for p in $(FORMAL_PROOFS); do \
 	  ( start=$$(date +%s); \
-	    TMPDIR=/tmp timeout 1000 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby > $$out/$$p.log 2>&1; \
+	    TMPDIR=/tmp timeout 1000 sby -f -j 2 --prefix $$out/$$p dv/formal/$$p.sby > $$out/$$p.log 2>&1 || true; \
 	    echo "$$(( $$(date +%s) - start ))" > $$out/$$p.time ) & \
 	done; \
 	wait; \
