@@ -206,6 +206,10 @@ reference held.
      - in
      - watchdog limit, 0 disables
 
+The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
+descriptor's addresses, and their other bits are zero. Validation rejects
+every job that uses an address outside that range.
+
 5. alc_core
 ===========
 

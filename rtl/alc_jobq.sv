@@ -69,8 +69,25 @@ module alc_jobq
     output logic         [ALC_NUM_RINGS-1:0] abort_ring_o
 );
 
-  localparam int unsigned JobCountWidth = 8;
+  localparam int unsigned MaxInFlight = 2 * NUM_CORES + 8;
+  localparam int unsigned JobCountWidth = $clog2(MaxInFlight + 1);
   localparam int unsigned CoreWidth = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS);
+  localparam int unsigned AddrTop = (ADDR_WIDTH < ALC_ADDR_W) ? ADDR_WIDTH : ALC_ADDR_W;
+  localparam alc_addr_t AddrKept = ALC_ADDR_W'((64'd1 << AddrTop) - 64'd1) & ~ALC_ADDR_W'(15);
+
+  // Validation admits only aligned addresses below ADDR_WIDTH, so the other
+  // address bits of a job are zero and are not held.
+  function automatic alc_job_ctx_t kept_fields(alc_job_ctx_t ctx);
+    alc_job_ctx_t fields;
+    fields = ctx;
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      fields.llr_addr[replica] = ctx.llr_addr[replica] & AddrKept;
+    end
+    fields.dec_addr  = ctx.dec_addr & AddrKept;
+    fields.code_addr = ctx.code_addr & AddrKept;
+    return fields;
+  endfunction
 
   // ==========================================================================
   // Fetch
@@ -88,6 +105,9 @@ module alc_jobq
   logic      [   ALC_RING_W-1:0]                 desc_ring;
   logic      [   ALC_SLOT_W-1:0]                 desc_slot;
   logic                                          desc_err;
+  logic                                          desc_beat_valid;
+  logic      [    BeatWidth-1:0]                 desc_beat_index;
+  logic      [   ALC_DATA_W-1:0]                 desc_beat;
 
   always_comb begin
     for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
@@ -117,7 +137,10 @@ module alc_jobq
       .desc_o              (desc),
       .desc_ring_o         (desc_ring),
       .desc_slot_o         (desc_slot),
-      .desc_err_o          (desc_err)
+      .desc_err_o          (desc_err),
+      .desc_beat_valid_o   (desc_beat_valid),
+      .desc_beat_index_o   (desc_beat_index),
+      .desc_beat_o         (desc_beat)
   );
 
   always_comb begin
@@ -153,6 +176,9 @@ module alc_jobq
       .desc_slot_i         (desc_slot),
       .desc_err_i          (desc_err),
       .ring_abort_i        (ring_abort),
+      .desc_beat_valid_i   (desc_beat_valid),
+      .desc_beat_index_i   (desc_beat_index),
+      .desc_beat_i         (desc_beat),
       .prof_enabled_i      (prof_enabled_i),
       .prof_take_o         (prof_take_o),
       .prof_take_idx_o     (prof_take_idx_o),
@@ -226,7 +252,7 @@ module alc_jobq
   assign direct       = job_valid && held_valid_q && !job_aborted && (job.ring < held_q.ring);
   assign dispatch     = (direct || held_ready) && !dispatch_hold_i && (|target);
   assign disp_valid_o = dispatch ? target : '0;
-  assign disp_ctx_o   = direct ? job : held_q;
+  assign disp_ctx_o   = kept_fields(direct ? job : held_q);
   assign job_ready    = !held_valid_q || (direct && dispatch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,7 +261,7 @@ module alc_jobq
       held_q       <= '0;
     end else if (job_valid && !held_valid_q) begin
       held_valid_q <= 1'b1;
-      held_q       <= job;
+      held_q       <= kept_fields(job);
     end else if ((dispatch && !direct) || (local_held && local_ready)) begin
       held_valid_q <= 1'b0;
     end
@@ -372,6 +398,7 @@ module alc_jobq
                       written && (written_ring == ALC_RING_W'(ring)) &&
                       !(desc_take && (desc_ring == ALC_RING_W'(ring))),
                       ring_jobs_q[ring] != '0)
+    `ALC_ASSERT(a_jobq_ring_jobs_range, ring_jobs_q[ring] <= JobCountWidth'(MaxInFlight))
   end
 
 `ifndef SYNTHESIS
@@ -391,7 +418,7 @@ module alc_jobq
 
   `ALC_ASSERT(a_jobq_exactly_once, written_count_q <= passed_count_q)
   `ALC_ASSERT(a_jobq_in_flight_bound,
-              passed_count_q - written_count_q <= longint'(2 * NUM_CORES + 8))
+              passed_count_q - written_count_q <= longint'(MaxInFlight))
 `endif
 
 endmodule

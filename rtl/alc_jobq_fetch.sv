@@ -7,7 +7,8 @@
 module alc_jobq_fetch
   import alc_pkg::*;
 #(
-    parameter int unsigned MAX_READS = 4
+    parameter  int unsigned MAX_READS = 4,
+    localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,16 +37,25 @@ module alc_jobq_fetch
     output alc_desc_t                     desc_o,
     output logic      [   ALC_RING_W-1:0] desc_ring_o,
     output logic      [   ALC_SLOT_W-1:0] desc_slot_o,
-    output logic                          desc_err_o
+    output logic                          desc_err_o,
+
+    // address beats of the taken descriptor, one per cycle after the take
+    output logic                  desc_beat_valid_o,
+    output logic [ BeatWidth-1:0] desc_beat_index_o,
+    output logic [ALC_DATA_W-1:0] desc_beat_o
 );
 
   localparam int unsigned CountWidth = $clog2(MAX_READS + 1);
-  localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS);
   localparam int unsigned DescShift = $clog2(ALC_DESC_BYTES);
 
   localparam int unsigned NumBuffers = MAX_READS + ALC_NUM_RINGS - 1;
   localparam int unsigned BufferWidth = $clog2(NumBuffers);
   localparam int unsigned BufferCountWidth = $clog2(NumBuffers + 1);
+
+  typedef struct packed {
+    logic [ALC_RING_W-1:0]  ring;
+    logic [BufferWidth-1:0] index;
+  } order_entry_t;
 
   typedef struct packed {
     logic [ALC_RING_W-1:0]  ring;
@@ -58,6 +68,14 @@ module alc_jobq_fetch
     logic [ALC_SLOT_W-1:0] mask;
     mask = ALC_SLOT_W'((32'd1 << log2size) - 1);
     return (index + 1'b1) & mask;
+  endfunction
+
+  function automatic logic [ALC_SLOT_W-1:0] next_slot(input logic [ALC_SLOT_W-1:0] index,
+                                                      input logic [CountWidth-1:0] ahead,
+                                                      input logic [ALC_LOG2SIZE_W-1:0] log2size);
+    logic [ALC_SLOT_W-1:0] mask;
+    mask = ALC_SLOT_W'((32'd1 << log2size) - 1);
+    return (index + ALC_SLOT_W'(ahead)) & mask;
   endfunction
 
   // ==========================================================================
@@ -121,9 +139,12 @@ module alc_jobq_fetch
   logic         [ALC_NUM_RINGS-1:0] candidate;
   logic                             issue;
   logic         [   ALC_RING_W-1:0] issue_ring;
+  logic         [   ALC_SLOT_W-1:0] issue_slot;
+  logic         [   ALC_SLOT_W-1:0] issue_next;
   logic                             order_in_ready;
   logic                             order_out_valid;
-  order_t                           order_in;
+  order_entry_t                     order_in;
+  order_entry_t                     order_out;
   order_t                           order_head;
   logic                             burst_done;
 
@@ -141,13 +162,17 @@ module alc_jobq_fetch
 
   assign issue = (|candidate) && order_in_ready && (!req_valid_q || rd_req_ready_i);
 
+  // one increment for the issuing ring
+  assign issue_slot = fetch_q[issue_ring];
+  assign issue_next = next_index(issue_slot, ring_cfg_i[issue_ring].log2size);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q       <= '0;
     end else if (issue) begin
       req_valid_q <= 1'b1;
-      req_q.addr  <= ring_cfg_i[issue_ring].base + (ALC_ADDR_W'(fetch_q[issue_ring]) << DescShift);
+      req_q.addr  <= ring_cfg_i[issue_ring].base + (ALC_ADDR_W'(issue_slot) << DescShift);
       req_q.len   <= ALC_LEN_W'(ALC_DESC_BEATS - 1);
     end else if (rd_req_ready_i) begin
       req_valid_q <= 1'b0;
@@ -159,13 +184,12 @@ module alc_jobq_fetch
 
   always_comb begin
     order_in.ring  = issue_ring;
-    order_in.slot  = fetch_q[issue_ring];
     order_in.index = alloc_index;
   end
 
-  // ring, slot and buffer of every read in flight, in request order
+  // ring and buffer of every read in flight, in request order
   alc_fifo #(
-      .WIDTH($bits(order_t)),
+      .WIDTH($bits(order_entry_t)),
       .DEPTH(MAX_READS)
   ) u_order_fifo (
       .clk_i      (clk_i),
@@ -175,12 +199,20 @@ module alc_jobq_fetch
       .in_data_i  (order_in),
       .out_valid_o(order_out_valid),
       .out_ready_i(burst_done),
-      .out_data_o (order_head),
+      .out_data_o (order_out),
       // verilator lint_off PINCONNECTEMPTY
       // the in_ready flag already bounds the reads in flight
       .count_o    ()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  // A ring issues its reads in slot order and keeps its bursts in the same
+  // order, so the slot of the oldest read is the consumer index of its ring.
+  always_comb begin
+    order_head.ring  = order_out.ring;
+    order_head.slot  = cons_q[order_out.ring];
+    order_head.index = order_out.index;
+  end
 
   // ==========================================================================
   // Beat assembly
@@ -249,6 +281,12 @@ module alc_jobq_fetch
 
   logic                                      burst_kept;
   logic                                      take;
+  logic                                      stream_q;
+  logic                                      stream_last;
+  logic [  BufferWidth-1:0]                  stream_index_q;
+  logic [    BeatWidth-1:0]                  stream_beat_q;
+  logic                                      stream_out_q;
+  logic [    BeatWidth-1:0]                  stream_out_beat_q;
   logic [ALC_NUM_RINGS-1:0]                  queue_push;
   logic [ALC_NUM_RINGS-1:0]                  queue_room;
   logic [ALC_NUM_RINGS-1:0]                  queued;
@@ -290,7 +328,7 @@ module alc_jobq_fetch
         if ((issue && alloc_onehot[entry]) ||
             (used_q[entry] &&
              !(burst_done && !keep && (order_head.index == BufferWidth'(entry))) &&
-             !(take && (sel_index_q == BufferWidth'(entry))))) begin
+             !(stream_last && (stream_index_q == BufferWidth'(entry))))) begin
           used_q[entry] <= 1'b1;
         end else begin
           used_q[entry] <= 1'b0;
@@ -324,8 +362,7 @@ module alc_jobq_fetch
     end
   end
 
-  // The pick is registered for timing and is one cycle old. A buffer taken in
-  // the previous cycle is no longer used, which masks the stale offer.
+  // pick registered for timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
@@ -339,63 +376,49 @@ module alc_jobq_fetch
   end
 
   // ==========================================================================
-  // Descriptor load
+  // Descriptor offer
   // ==========================================================================
 
-  logic                                           target_valid;
-  logic                                           restart;
-  logic                                           load_valid_q;
-  logic      [   BufferWidth-1:0]                 load_index_q;
-  logic                                           reading_q;
-  logic      [     BeatWidth-1:0]                 read_beat_q;
-  logic                                           arrive_q;
-  logic      [     BeatWidth-1:0]                 arrive_beat_q;
-  logic                                           full_q;
-  logic                                           capture_start;
-  logic                                           capture_beat;
-  logic                                           capturing_q;
-  logic                                           fill;
-  logic      [     BeatWidth-1:0]                 fill_beat;
-  logic      [    ALC_DATA_W-1:0]                 fill_data;
-  logic      [ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] desc_q;
-  alc_desc_t                                      desc_full;
+  logic                        stream_busy;
+  logic                        target_valid;
+  logic                        restart;
+  logic                        load_valid_q;
+  logic      [BufferWidth-1:0] load_index_q;
+  logic                        arrive_q;
+  logic                        full_q;
+  logic                        capture_start;
+  logic                        capturing_q;
+  logic      [ ALC_DATA_W-1:0] head_q;
+  alc_desc_t                   desc_head;
 
-  // The picked buffer is read into the output register one beat per cycle.
-  // A new pick restarts the load, so a lower ring still overtakes a
-  // descriptor that waits in the register.
-  assign target_valid = sel_valid_q && used_q[sel_index_q];
+  // Only the first beat waits in the offer register. A new pick reloads it,
+  // so a lower ring still overtakes a descriptor that waits there. The stale
+  // pick of the cycle after a take names the buffer being streamed, and the
+  // stream masks it.
+  assign stream_busy = stream_q || stream_out_q;
+  assign target_valid = sel_valid_q && used_q[sel_index_q] && !stream_busy;
   assign restart = target_valid && (!load_valid_q || (load_index_q != sel_index_q));
-  assign store_re = restart || reading_q;
-  assign store_raddr = restart ? {sel_index_q, BeatWidth'(0)} : {load_index_q, read_beat_q};
 
-  // An idle register also captures the burst arriving from memory, so the
-  // first descriptor after a quiet spell is offered without the read back.
+  // An idle register also captures the first beat arriving from memory, so
+  // the first descriptor after a quiet spell is offered without the read back.
   assign capture_start = beat_take && (beat_q == '0) && !load_valid_q && !sel_valid_q && !(|queued);
-  assign capture_beat = beat_take && (capture_start || capturing_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_valid_q  <= 1'b0;
-      load_index_q  <= '0;
-      reading_q     <= 1'b0;
-      read_beat_q   <= '0;
-      arrive_q      <= 1'b0;
-      arrive_beat_q <= '0;
-      full_q        <= 1'b0;
-      capturing_q   <= 1'b0;
+      load_valid_q <= 1'b0;
+      load_index_q <= '0;
+      arrive_q     <= 1'b0;
+      full_q       <= 1'b0;
+      capturing_q  <= 1'b0;
     end else begin
-      arrive_q      <= store_re;
-      arrive_beat_q <= restart ? BeatWidth'(0) : read_beat_q;
+      arrive_q <= restart;
       if (take) begin
         load_valid_q <= 1'b0;
-        reading_q    <= 1'b0;
         full_q       <= 1'b0;
         capturing_q  <= 1'b0;
       end else if (restart) begin
         load_valid_q <= 1'b1;
         load_index_q <= sel_index_q;
-        reading_q    <= 1'b1;
-        read_beat_q  <= BeatWidth'(1);
         full_q       <= 1'b0;
         capturing_q  <= 1'b0;
       end else if (capture_start) begin
@@ -409,51 +432,84 @@ module alc_jobq_fetch
           capturing_q  <= 1'b0;
           full_q       <= keep;
         end
-        if (store_re) begin
-          read_beat_q <= read_beat_q + 1'b1;
-          if (read_beat_q == BeatWidth'(ALC_DESC_BEATS - 1)) begin
-            reading_q <= 1'b0;
-          end
-        end
-        if (arrive_q && (arrive_beat_q == BeatWidth'(ALC_DESC_BEATS - 1))) begin
+        if (arrive_q) begin
           full_q <= 1'b1;
         end
       end
     end
   end
 
-  assign fill      = capture_beat || arrive_q;
-  assign fill_beat = capture_beat ? beat_q : arrive_beat_q;
-  assign fill_data = capture_beat ? rd_beat_i.data : store_rdata;
-
   always_ff @(posedge clk_i) begin
-    if (fill) begin
-      desc_q[fill_beat] <= fill_data;
+    if (capture_start) begin
+      head_q <= rd_beat_i.data;
+    end else if (arrive_q) begin
+      head_q <= store_rdata;
     end
   end
 
-  // reserved fields are not kept
+  // reserved fields are not kept, and the address beats follow the take
   always_comb begin
-    desc_full            = alc_desc_t'(desc_q);
-    desc_full.reserved0  = '0;
-    desc_full.reserved0a = '0;
-    desc_full.reserved0b = '0;
-    desc_full.reserved1  = '0;
-    desc_full.reserved3  = '0;
+    desc_head            = alc_desc_t'({{((ALC_DESC_BEATS - 1) * ALC_DATA_W) {1'b0}}, head_q});
+    desc_head.reserved0  = '0;
+    desc_head.reserved0a = '0;
+    desc_head.reserved0b = '0;
+    desc_head.reserved1  = '0;
+    desc_head.reserved3  = '0;
   end
 
   assign desc_valid_o  = target_valid && full_q && (load_index_q == sel_index_q);
-  assign desc_o        = desc_full;
+  assign desc_o        = desc_head;
   assign desc_ring_o   = sel_ring_q;
   assign desc_slot_o   = entry_slot_q[sel_index_q];
   assign desc_err_o    = entry_err_q[sel_index_q];
   assign ring_queued_o = queued;
 
   // ==========================================================================
+  // Address beats
+  // ==========================================================================
+
+  // The buffer stays in use until its last beat has been read, and no new
+  // descriptor is offered before that beat has been handed on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q          <= 1'b0;
+      stream_beat_q     <= '0;
+      stream_index_q    <= '0;
+      stream_out_q      <= 1'b0;
+      stream_out_beat_q <= '0;
+    end else begin
+      stream_out_q      <= stream_q;
+      stream_out_beat_q <= stream_beat_q;
+      if (take) begin
+        stream_q       <= 1'b1;
+        stream_beat_q  <= BeatWidth'(1);
+        stream_index_q <= sel_index_q;
+      end else if (stream_q) begin
+        stream_beat_q <= stream_beat_q + 1'b1;
+        if (stream_last) begin
+          stream_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign stream_last = stream_q && (stream_beat_q == BeatWidth'(ALC_DESC_BEATS - 1));
+  assign store_re = restart || stream_q;
+  assign store_raddr = stream_q ? {stream_index_q, stream_beat_q} : {sel_index_q, BeatWidth'(0)};
+
+  assign desc_beat_valid_o = stream_out_q;
+  assign desc_beat_index_o = stream_out_beat_q;
+  assign desc_beat_o = store_rdata;
+
+  // ==========================================================================
   // Ring indices
   // ==========================================================================
 
-  logic burst_error;
+  logic                  burst_error;
+  logic [ALC_SLOT_W-1:0] kept_next;
+
+  // one increment for the ring of the oldest read
+  assign kept_next   = next_index(order_head.slot, ring_cfg_i[order_head.ring].log2size);
 
   assign burst_error = burst_kept && (err_q || rd_beat_i.err);
 
@@ -473,7 +529,7 @@ module alc_jobq_fetch
                            CountWidth'(burst_done && (order_head.ring == ALC_RING_W'(ring)));
 
         if (issue && (issue_ring == ALC_RING_W'(ring))) begin
-          fetch_q[ring] <= next_index(fetch_q[ring], ring_cfg_i[ring].log2size);
+          fetch_q[ring] <= issue_next;
         end else if (stale_q[ring] && (pending_q[ring] == '0)) begin
           fetch_q[ring] <= cons_q[ring];
         end
@@ -488,7 +544,7 @@ module alc_jobq_fetch
         end
 
         if (burst_kept && (order_head.ring == ALC_RING_W'(ring))) begin
-          cons_q[ring] <= next_index(cons_q[ring], ring_cfg_i[ring].log2size);
+          cons_q[ring] <= kept_next;
         end
 
         if (burst_error && (order_head.ring == ALC_RING_W'(ring))) begin
@@ -524,8 +580,11 @@ module alc_jobq_fetch
   `ALC_ASSERT_IMPLY(a_fetch_alloc_allowed, issue, free_count > BufferCountWidth'(issue_ring))
   `ALC_ASSERT_IMPLY(a_fetch_burst_owned, beat_take, used_q[order_head.index])
   `ALC_ASSERT_IMPLY(a_fetch_load_owned, full_q, load_valid_q && used_q[load_index_q])
-  `ALC_ASSERT_IMPLY(a_fetch_load_done, full_q, !reading_q && !capturing_q)
-  `ALC_ASSERT_IMPLY(a_fetch_fill_one, capture_beat, !arrive_q && !restart)
+  `ALC_ASSERT_IMPLY(a_fetch_load_done, full_q, !arrive_q && !capturing_q)
+  `ALC_ASSERT_IMPLY(a_fetch_fill_one, capture_start, !arrive_q && !restart)
+  `ALC_ASSERT_IMPLY(a_fetch_stream_owned, stream_q, used_q[stream_index_q])
+  `ALC_ASSERT_IMPLY(a_fetch_stream_alone, stream_busy, !desc_valid_o && !restart)
+  `ALC_ASSERT_IMPLY(a_fetch_read_one, stream_out_q, !arrive_q)
   `ALC_ASSERT_IMPLY(a_fetch_capture_head, capturing_q, order_head.index == load_index_q)
   `ALC_ASSERT_IMPLY(a_fetch_queue_room, |queue_push, |(queue_push & queue_room))
   `ALC_ASSERT_IMPLY(a_fetch_offer_queued, desc_valid_o,
@@ -534,7 +593,9 @@ module alc_jobq_fetch
   `ALC_ASSERT_IMPLY(a_fetch_beat_expected, rd_valid_i, order_out_valid)
   `ALC_ASSERT_IMPLY(a_fetch_last_aligned, beat_take,
                     rd_beat_i.last == (beat_q == BeatWidth'(ALC_DESC_BEATS - 1)))
-  `ALC_ASSERT_IMPLY(a_fetch_cons_in_order, burst_kept, order_head.slot == cons_q[order_head.ring])
+  `ALC_ASSERT_IMPLY(a_fetch_cons_in_order, issue && !stale_q[issue_ring],
+                    fetch_q[issue_ring] == next_slot(cons_q[issue_ring], pending_q[issue_ring],
+                                                     ring_cfg_i[issue_ring].log2size))
   `ALC_ASSERT_IMPLY(a_fetch_no_clear_in_flight, |ring_clear_i,
                     (ring_clear_i & ring_reads_pending_o) == '0)
 

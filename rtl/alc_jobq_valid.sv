@@ -9,7 +9,8 @@ module alc_jobq_valid
 #(
     parameter  int unsigned MAX_COUPLES   = 2048,
     parameter  int unsigned ADDR_WIDTH    = 40,
-    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
+    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7,
+    localparam int unsigned BeatWidth     = $clog2(ALC_DESC_BEATS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,6 +23,9 @@ module alc_jobq_valid
     input  logic      [   ALC_SLOT_W-1:0] desc_slot_i,
     input  logic                          desc_err_i,
     input  logic      [ALC_NUM_RINGS-1:0] ring_abort_i,
+    input  logic                          desc_beat_valid_i,
+    input  logic      [    BeatWidth-1:0] desc_beat_index_i,
+    input  logic      [   ALC_DATA_W-1:0] desc_beat_i,
 
     // profile references and table reads
     input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
@@ -68,6 +72,13 @@ module alc_jobq_valid
   localparam int unsigned MinCouples = ALC_MIN_COUPLES;
   localparam int unsigned AddrBits = 64;
   localparam int unsigned NumAddrs = ALC_MAX_REPLICAS + 2;
+  localparam int unsigned AddrTop = (ADDR_WIDTH < ALC_ADDR_W) ? ADDR_WIDTH : ALC_ADDR_W;
+  localparam alc_addr_t AddrKept = ALC_ADDR_W'((64'd1 << AddrTop) - 64'd1) & ~ALC_ADDR_W'(15);
+
+  // beat of the descriptor that carries address field index, llr_addr first
+  function automatic logic [BeatWidth-1:0] addr_beat(input int unsigned index);
+    return BeatWidth'(1 + (index >> 1));
+  endfunction
 
   function automatic logic [6:0] step_word(input logic [StepWidth-1:0] step,
                                            input logic [ALC_MASK_IDX_W-1:0] mask,
@@ -112,35 +123,25 @@ module alc_jobq_valid
     logic mask_idx_bad;
   } static_t;
 
-  state_e                                          state_q;
-  alc_job_ctx_t                                    ctx_q;
-  static_t                                         static_q;
-  logic         [ ALC_PROFILE_W-1:0]               profile_q;
-  logic         [ALC_MASK_IDX_W-1:0]               mask_idx_q;
-  logic         [     StepWidth-1:0]               req_step_q;
-  logic         [     StepWidth-1:0]               ret_step_q;
-  logic         [               6:0]               circ_valid_q;
-  alc_status_e                                     status_q;
+  state_e                            state_q;
+  logic                              addrs_done_q;
+  alc_job_ctx_t                      ctx_q;
+  static_t                           static_q;
+  logic         [ ALC_PROFILE_W-1:0] profile_q;
+  logic         [ALC_MASK_IDX_W-1:0] mask_idx_q;
+  logic         [     StepWidth-1:0] req_step_q;
+  logic         [     StepWidth-1:0] ret_step_q;
+  logic         [               6:0] circ_valid_q;
+  alc_status_e                       status_q;
 
   // ==========================================================================
   // Checks on the descriptor alone
   // ==========================================================================
 
-  static_t                                         entry_static;
-  logic                                            entry_n_bad;
-  logic         [      NumAddrs-1:0][AddrBits-1:0] entry_addrs;
-  logic         [      NumAddrs-1:0]               entry_addr_used;
+  static_t                           entry_static;
+  logic                              entry_n_bad;
 
   always_comb begin
-    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
-      entry_addrs[replica]     = desc_i.llr_addr[replica];
-      entry_addr_used[replica] = (replica < int'(desc_i.replicas));
-    end
-    entry_addrs[ALC_MAX_REPLICAS] = desc_i.dec_addr;
-    entry_addr_used[ALC_MAX_REPLICAS] = 1'b1;
-    entry_addrs[ALC_MAX_REPLICAS+1] = desc_i.code_addr;
-    entry_addr_used[ALC_MAX_REPLICAS+1] = (desc_i.reenc_mode != ALC_REENC_OFF);
-
     entry_n_bad              = (desc_i.n_couples < ALC_COUNT_W'(MinCouples)) ||
                                (desc_i.n_couples > ALC_COUNT_W'(MAX_COUPLES));
     entry_static.iter_bad = (desc_i.iterations == '0) || (desc_i.iterations > 5'(ALC_MAX_ITER));
@@ -149,11 +150,36 @@ module alc_jobq_valid
     entry_static.reenc_bad = (desc_i.reenc_mode == ALC_REENC_RSVD);
     entry_static.mask_idx_bad = (desc_i.mask >= 3'(ALC_NUM_MASKS));
     entry_static.addr_bad = 1'b0;
+  end
+
+  // ==========================================================================
+  // Address checks
+  // ==========================================================================
+
+  alc_desc_t                              beat_view;
+  logic      [NumAddrs-1:0][AddrBits-1:0] beat_addrs;
+  logic      [NumAddrs-1:0]               beat_addr_used;
+  logic                                   beat_addr_bad;
+
+  // The beat is repeated across a whole descriptor, so each address field
+  // can be named in place and is valid in the beat that carries it.
+  always_comb begin
+    beat_view = alc_desc_t'({ALC_DESC_BEATS{desc_beat_i}});
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      beat_addrs[replica]     = beat_view.llr_addr[replica];
+      beat_addr_used[replica] = (replica < int'(ctx_q.replicas));
+    end
+    beat_addrs[ALC_MAX_REPLICAS] = beat_view.dec_addr;
+    beat_addr_used[ALC_MAX_REPLICAS] = 1'b1;
+    beat_addrs[ALC_MAX_REPLICAS+1] = beat_view.code_addr;
+    beat_addr_used[ALC_MAX_REPLICAS+1] = (ctx_q.reenc_mode != ALC_REENC_OFF);
+
+    beat_addr_bad = 1'b0;
     for (int unsigned index = 0; index < NumAddrs; index++) begin
-      if (entry_addr_used[index] &&
-          ((entry_addrs[index][3:0] != '0) ||
-           ((entry_addrs[index] >> ADDR_WIDTH) != '0))) begin
-        entry_static.addr_bad = 1'b1;
+      if (beat_addr_used[index] && (desc_beat_index_i == addr_beat(index))) begin
+        if ((beat_addrs[index][3:0] != '0) || ((beat_addrs[index] >> ADDR_WIDTH) != '0)) begin
+          beat_addr_bad = 1'b1;
+        end
       end
     end
   end
@@ -163,36 +189,39 @@ module alc_jobq_valid
   // ==========================================================================
 
   localparam int unsigned NumRems = 6;
+  localparam int unsigned ValueWidth = $clog2(MAX_COUPLES + 1);
 
-  logic                                    rem_start;
-  logic [    NumRems-1:0][ALC_COUNT_W-1:0] rem_value;
-  logic [    NumRems-1:0]                  rem_busy;
-  logic [    NumRems-1:0]                  rem_done;
-  logic [    NumRems-1:0][  ALC_RES_W-1:0] rem_result;
-  logic                                    gcd_start;
-  logic [ALC_COUNT_W-1:0]                  gcd_modulus;
-  logic                                    gcd_busy;
-  logic                                    gcd_done;
-  logic                                    gcd_coprime;
-  logic                                    ret_take;
+  logic                                  rem_start;
+  logic [   NumRems-1:0][ValueWidth-1:0] rem_value;
+  logic [   NumRems-1:0]                 rem_busy;
+  logic [   NumRems-1:0]                 rem_done;
+  logic [   NumRems-1:0][ ALC_RES_W-1:0] rem_result;
+  logic                                  gcd_start;
+  logic [ValueWidth-1:0]                 gcd_modulus;
+  logic                                  gcd_busy;
+  logic                                  gcd_done;
+  logic                                  gcd_coprime;
+  logic                                  ret_take;
 
   assign ret_take  = (state_q == V_READ) && prof_rd_data_valid_i;
   assign rem_start = ret_take && (ret_step_q == StepWidth'(StepQ0 + 3));
   assign gcd_start = ret_take && (ret_step_q == StepWidth'(StepP0));
 
-  // N, P0 and Q0 to Q3 modulo the trellis period
+  // N, P0 and Q0 to Q3 modulo the trellis period. N is at most MAX_COUPLES
+  // here, and a P0 or Q that does not fit fails the range check anyway, so
+  // the operands are cut to the width of MAX_COUPLES.
   always_comb begin
-    rem_value[0] = ctx_q.n_couples;
-    rem_value[1] = ALC_COUNT_W'(ctx_q.perm.p0);
+    rem_value[0] = ValueWidth'(ctx_q.n_couples);
+    rem_value[1] = ValueWidth'(ctx_q.perm.p0);
     for (int unsigned index = 0; index < 3; index++) begin
-      rem_value[2+index] = ALC_COUNT_W'(ctx_q.perm.q[index]);
+      rem_value[2+index] = ValueWidth'(ctx_q.perm.q[index]);
     end
-    rem_value[5] = ALC_COUNT_W'(prof_rd_data_i[ALC_INDEX_W-1:0]);
+    rem_value[5] = ValueWidth'(prof_rd_data_i[ALC_INDEX_W-1:0]);
   end
 
   for (genvar index = 0; index < NumRems; index++) begin : g_rem
     alc_rem #(
-        .VALUE_WIDTH  (ALC_COUNT_W),
+        .VALUE_WIDTH  (ValueWidth),
         .DIVISOR_WIDTH(ALC_RES_W)
     ) u_rem (
         .clk_i    (clk_i),
@@ -206,15 +235,16 @@ module alc_jobq_valid
     );
   end
 
-  assign gcd_modulus = (ctx_q.n_couples[1:0] == 2'd0) ? (ctx_q.n_couples >> 2) : ctx_q.n_couples;
+  assign gcd_modulus = (ctx_q.n_couples[1:0] == 2'd0) ? ValueWidth'(ctx_q.n_couples >> 2) :
+                                                         ValueWidth'(ctx_q.n_couples);
 
   alc_gcd #(
-      .WIDTH(ALC_COUNT_W)
+      .WIDTH(ValueWidth)
   ) u_gcd (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .start_i  (gcd_start),
-      .a_i      (ALC_COUNT_W'(prof_rd_data_i[ALC_INDEX_W-1:0])),
+      .a_i      (ValueWidth'(prof_rd_data_i[ALC_INDEX_W-1:0])),
       .b_i      (gcd_modulus),
       .busy_o   (gcd_busy),
       .done_o   (gcd_done),
@@ -369,6 +399,7 @@ module alc_jobq_valid
       ret_step_q   <= '0;
       circ_valid_q <= '0;
       status_q     <= ALC_ST_OK;
+      addrs_done_q <= 1'b0;
     end else begin
       unique case (state_q)
         V_IDLE: begin
@@ -399,7 +430,7 @@ module alc_jobq_valid
         end
 
         V_CHECK: begin
-          if (gcd_done && !gcd_busy) begin
+          if (gcd_done && !gcd_busy && addrs_done_q) begin
             status_q <= verdict;
             state_q  <= (verdict == ALC_ST_OK) ? V_JOB : V_REJECT;
           end
@@ -417,6 +448,16 @@ module alc_jobq_valid
           end
         end
       endcase
+
+      // address beats arrive in any state after the take
+      if (desc_take) begin
+        addrs_done_q <= 1'b0;
+      end else if (desc_beat_valid_i) begin
+        static_q.addr_bad <= static_q.addr_bad || beat_addr_bad;
+        if (desc_beat_index_i == BeatWidth'(ALC_DESC_BEATS - 1)) begin
+          addrs_done_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -433,11 +474,18 @@ module alc_jobq_valid
       ctx_q.lsb_scale  <= desc_i.lsb_scale;
       ctx_q.replicas   <= desc_i.replicas;
       ctx_q.reenc_mode <= desc_i.reenc_mode;
+    end
+
+    if (desc_beat_valid_i) begin
       for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
-        ctx_q.llr_addr[replica] <= desc_i.llr_addr[replica][ALC_ADDR_W-1:0];
+        if (desc_beat_index_i == addr_beat(replica)) begin
+          ctx_q.llr_addr[replica] <= beat_view.llr_addr[replica][ALC_ADDR_W-1:0];
+        end
       end
-      ctx_q.dec_addr  <= desc_i.dec_addr[ALC_ADDR_W-1:0];
-      ctx_q.code_addr <= desc_i.code_addr[ALC_ADDR_W-1:0];
+      if (desc_beat_index_i == addr_beat(ALC_MAX_REPLICAS)) begin
+        ctx_q.dec_addr  <= beat_view.dec_addr[ALC_ADDR_W-1:0];
+        ctx_q.code_addr <= beat_view.code_addr[ALC_ADDR_W-1:0];
+      end
     end
 
     if (ret_take) begin
@@ -492,7 +540,17 @@ module alc_jobq_valid
   // ==========================================================================
 
   assign job_valid_o = (state_q == V_JOB);
-  assign job_o       = ctx_q;
+
+  // Every address a job uses is aligned and below ADDR_WIDTH, so the bits
+  // outside that range go out as zero and need no flops here or at dispatch.
+  always_comb begin
+    job_o = ctx_q;
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      job_o.llr_addr[replica] = ctx_q.llr_addr[replica] & AddrKept;
+    end
+    job_o.dec_addr  = ctx_q.dec_addr & AddrKept;
+    job_o.code_addr = ctx_q.code_addr & AddrKept;
+  end
   assign rej_valid_o = (state_q == V_REJECT);
 
   always_comb begin
@@ -515,10 +573,14 @@ module alc_jobq_valid
   `ALC_ASSERT_IMPLY(a_valid_one_outcome, job_valid_o, !rej_valid_o)
   `ALC_ASSERT_IMPLY(a_valid_job_ok, job_valid_o, status_q == ALC_ST_OK)
   `ALC_ASSERT_IMPLY(a_valid_check_steps, state_q == V_CHECK, rems_ready)
+  `ALC_ASSERT_IMPLY(a_valid_beat_after_take, desc_beat_valid_i, !desc_take)
+  `ALC_ASSERT_IMPLY(a_valid_beat_address, desc_beat_valid_i, desc_beat_index_i != '0)
 
-  // the checks use only these descriptor bits
+  // the checks use none of these bits
   logic unused_bits;
   assign unused_bits = ^{desc_i.reserved0, desc_i.reserved0a, desc_i.reserved0b,
-                         desc_i.reserved1, desc_i.reserved3, prof_rd_data_i[31:ALC_INDEX_W]};
+                         desc_i.reserved1, desc_i.reserved3, desc_i.llr_addr, desc_i.dec_addr,
+                         desc_i.code_addr, beat_view[ALC_DATA_W-1:0],
+                         prof_rd_data_i[31:ALC_INDEX_W]};
 
 endmodule
