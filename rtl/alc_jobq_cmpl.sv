@@ -8,7 +8,7 @@ module alc_jobq_cmpl
   import alc_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 16,
-    parameter int unsigned REC_DEPTH = 2
+    parameter int unsigned REC_DEPTH = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
