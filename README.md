@@ -95,7 +95,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
-| same with two and four replicas | 989.6 and 594.8 Mbit/s | none | `make perf-top` |
+| same with two and four replicas | 989.6 and 594.3 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,851 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
