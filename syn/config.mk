@@ -18,9 +18,10 @@ export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 # Hardened slice
 # ----------------------------------------------------------------------------
 
-# alc_slice is laid out once from alc_slice/config.mk and placed twice as a
-# macro. Giving BLOCKS empty on the command line builds the top flat. BLOCKS
-# is not exported, because the block build would then harden itself again.
+# alc_slice is laid out once from alc_slice/config.mk, with alc_siso inside
+# it as a macro of its own, and placed twice as a macro. Giving BLOCKS empty
+# on the command line builds the top flat. BLOCKS is not exported, because
+# the block build would then harden itself again.
 BLOCKS = alc_slice
 
 ifneq ($(BLOCKS),)
@@ -45,6 +46,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/al
 
 $(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK_DIR)/alc_slice.lef ;
 
+# The slice takes M6 and below over its own area, so the top straps it on M7.
+export MAX_ROUTING_LAYER = M7
 export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2

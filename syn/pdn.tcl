@@ -13,29 +13,32 @@ global_connect
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # ----------------------------------------------------------------------------
-# Standard cell grid, rings on M5 and M6
+# Standard cell grid, rings on M6 and M7
 # ----------------------------------------------------------------------------
 
-define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M6}
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M7}
 
 add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
-add_pdn_ring -grid {top} -layers {M5 M6} -widths {0.504 0.544} -spacings {0.096} \
+add_pdn_ring -grid {top} -layers {M6 M7} -widths {0.544 0.544} -spacings {0.096} \
   -core_offset {0.504}
 add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.16} \
   -offset {1.50} -extend_to_core_ring
 add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {4.32} \
   -offset {1.504} -extend_to_core_ring
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} \
+  -offset {2.0} -extend_to_core_ring
 
 add_pdn_connect -grid {top} -layers {M1 M2}
 add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
 
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
 
-# The slice abstract has its pins on M5 and takes the M6 straps. The SRAM
+# The slice abstract has its pins on M6 and takes the M7 straps. The SRAM
 # macros of the shared units have their pins on M4 and take M5.
 set slice_cells {}
 set sram_cells {}
@@ -56,7 +59,7 @@ set halo_y $::env(MACRO_ROWS_HALO_Y)
 if {[llength $slice_cells] > 0} {
   define_pdn_grid -macro -cells $slice_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
     -voltage_domains {CORE} -name {slice}
-  add_pdn_connect -grid {slice} -layers {M5 M6}
+  add_pdn_connect -grid {slice} -layers {M6 M7}
 }
 
 if {[llength $sram_cells] > 0} {

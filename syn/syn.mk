@@ -125,21 +125,61 @@ synth-report:
 	@sed -n '/^worst slack per module after/,$$p' $(SYN_FULL_DIR)/timing.txt
 
 # ----------------------------------------------------------------------------
-# Layout, the slice hardened first
+# Layout, alc_siso and alc_slice hardened first
 # ----------------------------------------------------------------------------
 
-# The flow lays out alc_slice from syn/alc_slice/config.mk, writes its
-# abstract and places it twice in the top.
+SYN_SISO_CFG := $(CURDIR)/syn/alc_slice/alc_siso/config.mk
+
+PNR_SLICE_NICKNAME := alc_layout_alc_slice
+PNR_SISO_NICKNAME  := $(PNR_SLICE_NICKNAME)_alc_siso
+PNR_CORES          ?= 3
+PNR_VARS            = ALC_BLOCK_NICKNAME=$(PNR_SLICE_NICKNAME) NUM_CORES=$(PNR_CORES)
+
+# Prefix of every synthesis run of the layout, for example a lock command
+# when several flow syntheses must not overlap.
+PNR_SYNTH_WRAP ?=
+
+# Runs one flow target of the layout.
+# $(1) level, $(2) config, $(3) target, $(4) prefix
+define pnr_flow
+	@mkdir -p $(SYN_PNR_DIR)
+	@echo "flow: $(1) $(3) in $(SYN_PNR_DIR)"
+	@cd $(SYN_PNR_DIR) && $(4) $(SYN_FLOW) DESIGN_CONFIG=$(2) $(PNR_VARS) $(3) \
+	  > $(SYN_PNR_DIR)/$(1)_$(3).log 2>&1 || { tail -n 40 $(SYN_PNR_DIR)/$(1)_$(3).log; exit 1; }
+endef
+
+# Lays out a block through its abstract. The flow names the block timing
+# model after the corner, but the parent build asks for a typical one, so a
+# copy with the same time is left under that name to keep the parent from
+# laying out the block again. The parent reads the corner models only.
+# $(1) block, $(2) config, $(3) nickname
+define pnr_block
+	$(call pnr_flow,$(1),$(2),synth,$(PNR_SYNTH_WRAP))
+	$(call pnr_flow,$(1),$(2),generate_abstract)
+	@cp -p $(call syn_result,$(SYN_PNR_DIR),$(3),$(1)_WC.lib) \
+	  $(call syn_result,$(SYN_PNR_DIR),$(3),$(1)_typ.lib)
+endef
+
+# Each level is synthesized on its own, with the level below as a macro,
+# and a run that stopped resumes at the step where it stopped. The flow does
+# not track the config files, so a changed config needs the level's folders
+# under $(SYN_PNR_DIR) removed first.
 pnr:
-	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_LAYOUT_CFG),finish,ALC_BLOCK_NICKNAME=alc_layout_alc_slice)
-	$(MAKE) --no-print-directory pnr-check
+	$(call pnr_block,alc_siso,$(SYN_SISO_CFG),$(PNR_SISO_NICKNAME))
+	$(call pnr_block,alc_slice,$(SYN_SLICE_CFG),$(PNR_SLICE_NICKNAME))
+	$(call pnr_flow,alc_top,$(SYN_LAYOUT_CFG),synth,$(PNR_SYNTH_WRAP))
+	$(call pnr_flow,alc_top,$(SYN_LAYOUT_CFG),finish)
+	@$(MAKE) --no-print-directory pnr-check
 
 pnr-check:
-	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) alc_layout_alc_slice alc_layout
+	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME) $(PNR_SLICE_NICKNAME) alc_layout
 
-# Floorplan of the block alone, to try its size and macro placement.
+# Floorplan of the slice block over a finished alc_siso, to try its size
+# and macro placement.
 pnr-slice-floorplan:
-	$(call syn_flow,$(SYN_PNR_DIR),$(SYN_SLICE_CFG),floorplan,ALC_BLOCK_NICKNAME=alc_layout_alc_slice)
+	$(call pnr_block,alc_siso,$(SYN_SISO_CFG),$(PNR_SISO_NICKNAME))
+	$(call pnr_flow,alc_slice,$(SYN_SLICE_CFG),synth,$(PNR_SYNTH_WRAP))
+	$(call pnr_flow,alc_slice,$(SYN_SLICE_CFG),floorplan)
 
 # ----------------------------------------------------------------------------
 # Gate-level runs of the flat two-core netlist

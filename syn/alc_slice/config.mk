@@ -18,10 +18,38 @@ export VERILOG_FILES      := $(call alc_sources,alc_layout.f)
 export VERILOG_TOP_PARAMS  = MAX_COUPLES 512
 
 # ----------------------------------------------------------------------------
+# Hardened alc_siso
+# ----------------------------------------------------------------------------
+
+# alc_siso is laid out from alc_siso/config.mk and placed once as a macro,
+# but only in the layout, where the top gives the nickname. The slice alone
+# (pnr-synth-slice, timing-slice) stays flat so that its cells are counted
+# whole. BLOCKS is not exported, because the block build would then harden
+# itself again.
+ifneq ($(ALC_BLOCK_NICKNAME),)
+BLOCKS = alc_siso
+endif
+
+ifneq ($(BLOCKS),)
+FLOW_VARIANT ?= base
+WORK_HOME    ?= .
+
+ALC_SISO_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_alc_siso/$(FLOW_VARIANT)
+
+# Each corner reads its own timing model of the block, as in the top.
+override export ADDITIONAL_LIBS = $(ALC_MACRO_LIBS) $(ALC_SISO_DIR)/alc_siso_WC.lib
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_SISO_DIR)/alc_siso_BC.lib
+
+$(ALC_SISO_DIR)/alc_siso_WC.lib $(ALC_SISO_DIR)/alc_siso_BC.lib: $(ALC_SISO_DIR)/alc_siso.lef ;
+endif
+
+# ----------------------------------------------------------------------------
 # Block floorplan and power
 # ----------------------------------------------------------------------------
 
-# M6 and above belong to the top, which drops its straps onto the block
-# pins on M5.
-export MAX_ROUTING_LAYER = M5
+# M7 and above belong to the top, which drops its straps onto the block
+# pins on M6. M5 and below are taken over alc_siso by the block itself.
+export MAX_ROUTING_LAYER = M6
 export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/pdn.tcl
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2

@@ -1,5 +1,5 @@
 # ============================================================================
-# pdn.tcl : alc_slice block grid with its SRAM macros
+# pdn.tcl : alc_slice block grid over alc_siso and the SRAMs
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -13,31 +13,54 @@ global_connect
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # ----------------------------------------------------------------------------
-# Standard cell grid, pins on M5 for the top
+# Standard cell grid, pins on M6 for the top
 # ----------------------------------------------------------------------------
 
-define_pdn_grid -name {block} -voltage_domains {CORE} -pins {M5}
-
-add_pdn_ring -grid {block} -layers {M5 M4} -widths {0.12 0.12} -spacings {0.072} \
-  -core_offset {0.084}
+define_pdn_grid -name {block} -voltage_domains {CORE} -pins {M6}
 
 add_pdn_stripe -grid {block} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {block} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_ring -grid {block} -layers {M5 M6} -widths {0.12 0.288} -spacings {0.096} \
+  -core_offset {0.084}
 add_pdn_stripe -grid {block} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.976} \
   -offset {1.5} -extend_to_core_ring
+add_pdn_stripe -grid {block} -layer {M6} -width {0.288} -spacing {0.096} -pitch {4.32} \
+  -offset {1.504} -extend_to_core_ring
 
 add_pdn_connect -grid {block} -layers {M1 M2}
 add_pdn_connect -grid {block} -layers {M2 M5}
-add_pdn_connect -grid {block} -layers {M4 M5}
+add_pdn_connect -grid {block} -layers {M5 M6}
 
 # ----------------------------------------------------------------------------
-# SRAM macros, M4 pins strapped from M5
+# Macros
 # ----------------------------------------------------------------------------
 
-define_pdn_grid -name {macro_r0} -voltage_domains {CORE} -macro \
-  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {macro_r0} -layers {M4 M5}
+# The alc_siso abstract has its pins on M5 and takes the M6 straps. The SRAM
+# macros have their pins on M4 and take M5.
+set siso_cells {}
+set sram_cells {}
+foreach macro [find_macros] {
+  set master [[$macro getMaster] getName]
+  if {$master eq "alc_siso"} {
+    lappend siso_cells $master
+  } else {
+    lappend sram_cells $master
+  }
+}
+set siso_cells [lsort -unique $siso_cells]
+set sram_cells [lsort -unique $sram_cells]
 
-define_pdn_grid -name {macro_r90} -voltage_domains {CORE} -macro \
-  -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {macro_r90} -layers {M4 M5}
+set halo_x $::env(MACRO_ROWS_HALO_X)
+set halo_y $::env(MACRO_ROWS_HALO_Y)
+
+if {[llength $siso_cells] > 0} {
+  define_pdn_grid -macro -cells $siso_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
+    -voltage_domains {CORE} -name {siso}
+  add_pdn_connect -grid {siso} -layers {M5 M6}
+}
+
+if {[llength $sram_cells] > 0} {
+  define_pdn_grid -macro -cells $sram_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
+    -voltage_domains {CORE} -name {sram}
+  add_pdn_connect -grid {sram} -layers {M4 M5}
+}
