@@ -75,14 +75,21 @@ make lint test elab formal coverage mutants
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with cells per unit against the budgets |
 | `make timing-layout`, `make timing-slice` | OpenSTA at the slow corner on those netlists, no wires, ideal clock |
 | `make synth` | the 16-core build, the slice synthesized once and the top read with it as a black box, cells, macros and timing |
-| `make pnr`, `make pnr-check` | layout of the two-core build with the slice hardened as a block, and the check of its reports |
+| `make pnr`, `make pnr-check` | layout of the two-core build in three levels (alc_siso block, alc_slice block, top), and the check of the reports of every level |
 | `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under the top-level tests of the two and four-core builds |
 
 The builds are listed in `rtl/alc_full.f` (16 cores, 2,048 couples),
 `rtl/alc_layout.f` (2 cores, 512 couples) and `rtl/alc_small.f` (4 cores,
-512 couples). The layout config is `syn/config.mk`, the slice block config
-`syn/alc_slice/config.mk` and the 16-core configs are in `syn/full`, all
-with `syn/constraint.sdc`.
+512 couples). The layout config is `syn/config.mk`, the block configs are
+`syn/alc_slice/config.mk` and `syn/alc_slice/alc_siso/config.mk`, and the
+16-core configs are in `syn/full`, all with `syn/constraint.sdc`.
+
+The two-core build is laid out in three levels, because one alc_slice at 512
+couples holds over 80,000 cells, more than the 60,000 cells whose routing
+fits the memory of one layout run here. alc_siso is laid out as a block,
+alc_slice is laid out as a block that places the alc_siso block once, and the
+top places the alc_slice block twice beside the shared units. Each level is
+synthesized on its own and keeps the same SDC rules at its ports.
 
 ## Results
 
@@ -146,7 +153,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | --- | --- |
 | slice over its cell budget | 82,892 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after two rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,473 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,213), alc_core_ctrl (10,044: two stored job contexts and three context ports that still carry the whole context type with unread fields at zero) and alc_derm (9,927). Narrowing the context ports to per-port types is the next lever |
 | shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
-| layout not run | `make pnr` is set up with the slice hardened as a block but has not been run, because one slice is above the 60,000 cells that fit the memory of a layout run here. Only the floorplan of an earlier, larger slice was tried (`make pnr-slice-floorplan`) |
+| layout not finished | `make pnr` was started once. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) reached global route with no overflow and a worst setup slack of -1.94 ps after the route repair, while hold repair was still at -52.6 ps (WC), so it has no detailed route, DRC count or final slack, and the alc_slice and top levels have not been laid out. No layout figure is therefore given. The hold repair is slow because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port misses hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
 | 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
