@@ -21,27 +21,35 @@ all: lint test elab
 # Lint: Verilator -Wall and slang on every shipped build
 # ----------------------------------------------------------------------------
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall --top-module alc_top rtl/alc_lint.vlt -F rtl/alc_$$b.f; \
-	  echo "lint: slang $$b"; \
-	  $(SLANG) -q --top alc_top -F rtl/alc_$$b.f; \
-	done
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
+ELAB_RUNS      := $(addprefix elab-,$(BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_RUNS)
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
 	@echo "lint: passed"
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module alc_top rtl/alc_lint.vlt -F rtl/alc_$*.f
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang $*"
+	@$(SLANG) -q --top alc_top -F rtl/alc_$*.f
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  BUILD_FILE=rtl/alc_$$b.f $(YOSYS) -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl \
-	    >/dev/null 2>&1 || { tail -n 30 $(BUILD)/elab/$$b.log; exit 1; }; \
-	done
+elab: $(ELAB_RUNS)
 	@echo "elab: passed"
+
+$(ELAB_RUNS): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys $*"
+	@BUILD_FILE=rtl/alc_$*.f $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl \
+	  >/dev/null 2>&1 || { tail -n 30 $(BUILD)/elab/$*.log; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Tests: every area's self-checking tests, known failures listed apart
@@ -50,11 +58,35 @@ elab:
 -include $(wildcard dv/*/test.mk)
 -include dv/py/accuracy.mk
 
+# Slots of targets, longest first, each slot run in order. test-top-full and
+# perf-top share one slot because both make the same 16-core build. A target
+# of TESTS left out of the slots gets one of its own. Every target writes its
+# own log, and the logs are printed in the order of TESTS.
+TEST_JOBS  ?= 1
+TEST_SLOTS := test-top-full:perf-top test-top test-ctrl test-slice test-dma test-core \
+              test-siso test-ram test-model
+TEST_LOGS  := $(BUILD)/test
+
 test:
-	@pass=0; fail=0; known=0; failed=""; \
+	@rm -rf $(TEST_LOGS); mkdir -p $(TEST_LOGS); \
+	running=0; \
+	for slot in $(TEST_SLOTS) $(filter-out $(subst :, ,$(TEST_SLOTS)),$(TESTS)); do \
+	  ( for t in $$(echo $$slot | tr ':' ' '); do \
+	      case " $(TESTS) " in *" $$t "*) ;; *) continue;; esac; \
+	      start=$$(date +%s); \
+	      $(MAKE) --no-print-directory $$t > $(TEST_LOGS)/$$t.log 2>&1; \
+	      echo $$? > $(TEST_LOGS)/$$t.rc; \
+	      echo $$(( $$(date +%s) - start )) > $(TEST_LOGS)/$$t.time; \
+	    done ) & \
+	  running=$$((running + 1)); \
+	  if [ $$running -ge $(TEST_JOBS) ]; then wait -n; running=$$((running - 1)); fi; \
+	done; \
+	wait; \
+	pass=0; fail=0; known=0; failed=""; \
 	for t in $(TESTS); do \
-	  echo "=== $$t"; start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$t; then \
+	  echo "=== $$t"; \
+	  cat $(TEST_LOGS)/$$t.log 2>/dev/null; \
+	  if [ "$$(cat $(TEST_LOGS)/$$t.rc 2>/dev/null)" = 0 ]; then \
 	    pass=$$((pass + 1)); \
 	    if grep -qx "$$t" $(KNOWN_FAIL) 2>/dev/null; then \
 	      echo "note: $$t passes but is listed in $(KNOWN_FAIL)"; fi; \
@@ -63,7 +95,7 @@ test:
 	  else \
 	    fail=$$((fail + 1)); failed="$$failed $$t"; \
 	  fi; \
-	  echo "time: $$t $$(( $$(date +%s) - start )) s"; \
+	  echo "time: $$t $$(cat $(TEST_LOGS)/$$t.time 2>/dev/null || echo '?') s"; \
 	done; \
 	echo "known failures: $$known"; \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
