@@ -112,11 +112,23 @@ copy_tree() {
 
 # Every target first runs on an unchanged copy, all targets at once. A
 # target that fails there cannot kill anything, so its rows report the
-# baseline instead.
+# baseline instead. A pass of make test in the work tree stands for the
+# unchanged copy when no source has changed since.
+test_pass() {
+  local rc=$root/build/test/$1.rc
+  [[ -e $rc && $(cat "$rc") == 0 ]] &&
+    [[ -z $(find "$root/rtl" "$root/dv" "$root/Makefile" -type f -newer "$rc" \
+      -not -path '*/__pycache__/*' -print -quit) ]]
+}
+
 declare -A baseline=()
 targets=$(printf '%s\n' "${rows[@]}" | cut -f6 | sort -u)
 running=0
 for target in $targets; do
+  if test_pass "$target"; then
+    echo "pass (make test)" > "$out/base-${target#test-}.result"
+    continue
+  fi
   (
     dir=$out/base-${target#test-}
     copy_tree "$dir"
@@ -160,7 +172,7 @@ run_row() {
   dir=$out/$id
   where="$file:$line"
 
-  if [[ ${baseline[$target]} != pass ]]; then
+  if [[ ${baseline[$target]} != pass* ]]; then
     result="baseline ${baseline[$target]}"
   else
     copy_tree "$dir"
