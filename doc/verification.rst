@@ -45,12 +45,12 @@ failure when its cycle watchdog expires.
 
 The make targets below run the tests. The top-level list with seeds and
 cycle limits is dv/tb/tests.list. make test runs every target from
-test-model to perf-top in the order of the table and ends with one line,
-test: N passed, N failed. A target listed in dv/known_failures.txt is
-counted apart. perf_tput fails below 850 Mbit/s and every perf_latency run
-fails above 11,500 cycles. This was checked once on a copy of the
-testbench with both limits moved past the measured figures, where make
-perf-top failed on all five runs.
+test-model to perf-top, reports them in the order of the table and ends
+with one line, test: N passed, N failed. A target listed in
+dv/known_failures.txt is counted apart. perf_tput fails below 850 Mbit/s
+and every perf_latency run fails above 11,500 cycles. This was checked once
+on a copy of the testbench with both limits moved past the measured
+figures, where make perf-top failed on all five runs.
 
 =================  ===================================================  ==========================
 Target             Tests                                                Build
@@ -275,8 +275,22 @@ prints the time of each target and ends with the test summary line. The
 compiler cache is kept under build/ccache, so the run needs no home
 directory.
 
+The job counts are set from the machine when the run starts. A build job
+is allowed for every two cores and every 4 GB of available memory, because
+every build already compiles with two processes and a 16-core testbench
+build or elaboration takes several GB. A mutant row is allowed for every
+core and every 2 GB. The run prints the counts it chose.
+
 The run was shortened in the ways below. None of them drops a check.
 
+* make test runs its targets in TEST_JOBS slots at once (one unless set),
+  longest first. test-top-full and perf-top share a slot, because both use
+  the 16-core build. Every target writes its log to build/test, and when
+  all have ended the logs, verdicts and times are printed in the order of
+  TESTS, followed by the known failures and the summary line as before.
+* make lint and make elab consist of one target per tool and build, so
+  CI runs them side by side with make -j and -Otarget, and the coverage
+  builds the same way.
 * The coverage target no longer builds the top-level testbench a second
   time or repeats its runs. The test builds carry the coverage counters and
   every top-level run of make test leaves its data file for the merge.
@@ -284,45 +298,54 @@ The run was shortened in the ways below. None of them drops a check.
   directory. A copy differs from the work tree in one RTL line, so nearly
   every object file comes from the cache, whether make test or an earlier
   copy compiled it.
-* make mutants runs as many rows at once as the machine has cores, starts
-  the unchanged copies of all targets together and runs the rows of the
-  slowest target (test-core) first.
+* make mutants runs the rows of the slowest target (test-core) first. A
+  target that passed in make test, with no file of rtl, dv or the Makefile
+  changed since, takes that pass as its baseline. Any other target is run
+  once on an unchanged copy, as before.
 
 The unit testbenches of ctrl, dma, core and slice are still built twice,
 once by their own test target and once with coverage, because their
 targets build and run in one recipe.
 
-The time of each target is given below. The targets were run one at a
-time on the 8-core machine while it was shared with other work (load
-average 20 to 26), with at most two builds or mutant rows at once, so a CI
-run on an idle machine with all cores is shorter. make test is split into
-its targets.
+The time of each target is given below. The earlier figures are those of
+the scripts before these changes, with the targets run one at a time and at
+most two builds or mutant rows at once (load average 20 to 26). The later
+figures are as .ci/run printed them in one run on a fresh clone, which
+chose 4 build jobs and 8 mutant jobs with 16 GB available (load average 7
+to 27). Both runs shared the 8-core machine with other work. The targets of
+make test ran four at once in the later run, so each took longer than
+alone, and the slot of test-top-full and perf-top set the time of make
+test.
 
-====================  ========  ================================================
-Target                Time (s)  Note
-====================  ========  ================================================
-make lint                   81
-make test-model             73
-make test-ram               95
-make test-siso             167
-make test-core             228
-make test-dma              264
-make test-ctrl             417
-make test-slice            307
-make test-top              708  2 and 4-core builds with coverage, 13 tests,
-                                before early_stop was added
-make test-top-full         736  16-core build and the full test
-make perf-top               60  five runs on the 16-core build
-make elab                  130
-make formal              1,796  the jobq proof reached its 900 s limit (FAIL)
-make coverage            1,228  1,217 to build the unit testbenches, 11 to run
-                                them and merge, top-level runs reused
-make mutants             1,641  30 rows, two at once, after the merge
-====================  ========  ================================================
+====================  ===========  ===========  =====================================
+Target                Earlier (s)  Later (s)    Note
+====================  ===========  ===========  =====================================
+make lint                      81           46  50 and 45 when timed back to back
+make test                   3,055        1,345  10 passed, 0 failed
+make test-model                73           53
+make test-ram                  95           87
+make test-siso                167          218
+make test-core                228          479
+make test-dma                 264          285
+make test-ctrl                417          967
+make test-slice               307          332
+make test-top                 708        1,085
+make test-top-full            736        1,203
+make perf-top                  60          142
+make elab                     130          117  134 and 116 when timed back to back
+make formal                 1,796          672  FAIL in both runs, see below
+make coverage               1,228          192
+make mutants                1,641          604  29 killed, row 17 waived
+total                       7,931        2,976
+====================  ===========  ===========  =====================================
 
-make test took 3,055 s in these runs. The jobq proof of make formal ran
-out of time under this load, and its bounded and cover tasks stopped at
-their own 200 s limits. It was not rerun on an idle machine.
+The figures of lint and elab timed back to back are from the old and the
+new target under the same load, with two jobs. make formal is unchanged.
+It failed in the earlier run because the jobq proof reached its 900 s
+limit, and in the later run because the dma_rd_short and dma_rd_long
+bounded proofs reached their 400 s limit. Run again outside CI at a load
+average of about 15, dma_rd_long passed in 381 s and dma_rd_short reached
+the limit again, so these limits are too tight for a loaded machine.
 
 8. Mutants
 ==========
