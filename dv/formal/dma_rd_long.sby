@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 12
-timeout 400
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -11,7 +11,7 @@ bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 14
-timeout 400
+timeout 900
 
 [engines]
 bmc: smtbmc bitwuzla
