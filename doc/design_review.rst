@@ -80,7 +80,7 @@ The findings of the first review are listed below.
      - The read-capacity line of the budget was wrong, and four 8-bit replicas need 1.38 beats per clock.
      - minor
      - Budget corrected. The throughput point uses one replica, and the specification states the replica cost.
-     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 989.6 Mbit/s with two replicas and 594.8 Mbit/s with four, where the read port carries 0.83 beats per clock
+     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 989.6 Mbit/s with two replicas and 597.5 Mbit/s with four, where the read port carries 0.84 beats per clock
 
 3. Second review
 ================

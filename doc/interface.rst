@@ -919,8 +919,8 @@ the last LLR beat.
      - 14.2
    * - 4
      - 1,128
-     - 594.8 Mbit/s
-     - 0.83
+     - 597.5 Mbit/s
+     - 0.84
      - 15.7
 
 Two replicas cost nothing, because each load still fits under the decode of

@@ -102,7 +102,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 989.6 Mbit/s | 850 Mbit/s | `make perf-top` |
-| same with two and four replicas | 989.6 and 594.3 Mbit/s | none | `make perf-top` |
+| same with two and four replicas | 989.6 and 597.5 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,851 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
@@ -161,7 +161,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 2,841 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
-| four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 594.8 Mbit/s |
+| four replicas below the port rate | with four replicas the read port carries 0.84 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 597.5 Mbit/s |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured. A cover group sampled on the rising clock edge did not count a one-cycle pulse register set on the edge before, so the pulse-driven groups sample on the falling edge. cg_reset and cg_abort still sample pulses on the rising edge and are hit today, but single-cycle events there can be under-counted |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
