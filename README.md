@@ -113,9 +113,9 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
-| cells of one alc_slice, 512 couples | 82,892 (mean of two) | at most 60,000 | `make pnr-synth` |
-| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 35,211 (18,481, 10,366, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
-| cells and macros, two-core 512-couple layout build | 200,995 cells, 83 macros | | `make pnr-synth` |
+| cells of one alc_slice, 512 couples | 81,540 (mean of two) | at most 60,000 | `make pnr-synth` |
+| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 33,394 (16,518, 10,512, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 196,474 cells, 83 macros | | `make pnr-synth` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +138.1 ps, no endpoint failing (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +186.4 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
@@ -151,8 +151,8 @@ is known. None of them corrupts data or hangs the block in the tests run.
 
 | item | reason |
 | --- | --- |
-| slice over its cell budget | 82,892 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after two rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,473 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,213), alc_core_ctrl (10,044: two stored job contexts and three context ports that still carry the whole context type with unread fields at zero) and alc_derm (9,927). Narrowing the context ports to per-port types is the next lever |
-| shared units over their cell budget | 35,211 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 839 bits in flops, and alc_dma grew to 10,366 cells when one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
+| slice over its cell budget | 81,540 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after three rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,424 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,088), alc_derm (10,240) and alc_core_ctrl (8,787: two stored job contexts of 840 bits, every field of which some port reads, and the three port selects). Gating the clock of the two context banks and reading the drain context in alc_enc in place of its 324-bit copy are the next levers. The layout hardens the slice as two levels for this reason |
+| shared units over their cell budget | 33,394 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 767 bits in flops, and alc_dma holds 10,512 cells since one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not finished | `make pnr` was started once. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) reached global route with no overflow and a worst setup slack of -1.94 ps after the route repair, while hold repair was still at -52.6 ps (WC), so it has no detailed route, DRC count or final slack, and the alc_slice and top levels have not been laid out. No layout figure is therefore given. The hold repair is slow because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port misses hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
 | 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
