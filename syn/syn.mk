@@ -190,6 +190,10 @@ SYN_GL_BUILD   := $(SYN_GL_DIR)/verilator
 SYN_CELLS      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SYN_LIBERTY    := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 SYN_GL_MACROS  := dv/ram/alc_fakeram_model.sv dv/ram/alc_fakeregfile_model.sv
+
+# The coverage monitors bind to RTL parameters and unit ports that the
+# netlist no longer has, so the gate-level build leaves them out.
+SYN_GL_TB_SV   := $(filter-out dv/coverage/alc_cov.sv,$(TB_SV))
 SYN_GL_DEPS    := syn/gl/gl_cells.py syn/gl/gl_bind.py rtl/alc_pkg.sv $(SYN_GL_MACROS) $(TB_SV) \
                   $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h)
 SYN_GL_TESTS   ?= $(shell awk '$$5 == "top" && ($$2 == "c2" || $$2 == "c4") {print $$1}' $(TB_LIST))
@@ -208,7 +212,7 @@ $(SYN_GL_BUILD)/Vtb_top: $(SYN_LAYOUT_NETLIST) $(SYN_GL_DEPS)
 	  $(SYN_PYTHON) syn/gl/gl_bind.py $(SYN_LAYOUT_NETLIST) $(@D)/gl_bind.sv && \
 	  $(VERILATOR) $(TB_VFLAGS) -Wno-PINNOTFOUND -GNUM_CORES=2 -GMAX_COUPLES=512 \
 	    -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
-	    rtl/alc_pkg.sv $(SYN_GL_MACROS) $(@D)/gl_netlist.v $(@D)/gl_bind.sv $(TB_SV) $(TB_C) \
+	    rtl/alc_pkg.sv $(SYN_GL_MACROS) $(@D)/gl_netlist.v $(@D)/gl_bind.sv $(SYN_GL_TB_SV) $(TB_C) \
 	    --Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }; \
 	  echo "gl-top: built in $$(( $$(date +%s) - start )) s"
 

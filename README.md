@@ -116,8 +116,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells of one alc_slice, 512 couples | 81,540 (mean of two) | at most 60,000 | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 33,394 (16,518, 10,512, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 196,474 cells, 83 macros | | `make pnr-synth` |
-| worst setup slack, two-core build, slow corner, no wires, after repair_design | +138.1 ps, no endpoint failing (-938.0 ps as synthesized) | 0 | `make timing-layout` |
-| same, one slice at 512 couples | +186.4 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
+| worst setup slack, two-core build, slow corner, no wires, after repair_design | +111.1 ps, no endpoint failing, worst in alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| same, one slice at 512 couples | +223.7 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | -204.1 ps, 188 endpoints failing, all in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
