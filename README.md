@@ -118,8 +118,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, two-core 512-couple layout build | 196,474 cells, 83 macros | | `make pnr-synth` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +111.1 ps, no endpoint failing, worst in alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +223.7 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
-| cells and macros, 16-core 2,048-couple build | 1,413,556 cells (83,375 per slice, 79,556 shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner, no wires, after repair_design | -204.1 ps, 188 endpoints failing, all in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
+| cells and macros, 16-core 2,048-couple build | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner, no wires, after repair_design | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 16 of 16 pass, 203,596 extrinsic and as many decision writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other jobs | 348 s to build and 738 s to run the 16 tests, 18 minutes in all | | `make gl-top` |
@@ -154,9 +154,8 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | slice over its cell budget | 81,540 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after three rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,424 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,088), alc_derm (10,240) and alc_core_ctrl (8,787: two stored job contexts of 840 bits, every field of which some port reads, and the three port selects). Gating the clock of the two context banks and reading the drain context in alc_enc in place of its 324-bit copy are the next levers. The layout hardens the slice as two levels for this reason |
 | shared units over their cell budget | 33,394 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 767 bits in flops, and alc_dma holds 10,512 cells since one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not finished | `make pnr` was started once. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) reached global route with no overflow and a worst setup slack of -1.94 ps after the route repair, while hold repair was still at -52.6 ps (WC), so it has no detailed route, DRC count or final slack, and the alc_slice and top levels have not been laid out. No layout figure is therefore given. The hold repair is slow because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port misses hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
-| 16-core setup timing not met | after repair_design the 16-core netlist misses by 204.1 ps at the slow corner (`make synth`), in 188 endpoints of alc_dma_rd with 17 clients: from a loader's pass_beats_q through the 17-way fetch arbiter into pipe_slot_q (42 levels), fetch_ptr_q (about -140 ps) and the reorder buffer macro inputs (-125.1 ps). The same unit has +241.1 ps at two cores. The estimate has no wires and an ideal clock |
+| 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
-| `make synth` time | the 16-core synthesis took 18 minutes beside a CI run and 46 minutes on a heavily loaded machine, against an aim of 30 minutes |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 2,841 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
