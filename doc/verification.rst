@@ -445,13 +445,16 @@ a_fv_census_rings      ring_jobs_q of every ring equals its jobs past the fetch
                        queues.
 a_fv_census_total      Passes less records equal the sum of the open counts,
                        modulo 2^32.
-a_fv_census_buffers    Every descriptor buffer named by a read in flight or a
-                       queue entry is used and has no second holder, and the
-                       held and free buffers add up to seven.
+a_fv_census_buffers    Every descriptor buffer named by a read in flight, a
+                       queue entry or the address beats of a taken descriptor
+                       is used and has no second holder, and the held and free
+                       buffers add up to seven.
 a_fv_census_offer      A registered pick whose buffer is still used is the head
-                       of its ring queue.
+                       of its ring queue, unless it names the buffer whose
+                       address beats are being streamed.
 a_fv_census_pointers   The write pointer of every FIFO equals its read pointer
-                       plus its count.
+                       plus its count, and the one-record queue keeps both
+                       pointers at zero.
 a_fv_census_indices    Reads in flight and ring indices stay within the harness
                        rings and slots.
 a_fv_census_reads      The reads in flight equal the open bursts of the memory

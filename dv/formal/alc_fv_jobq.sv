@@ -449,21 +449,20 @@ module alc_fv_jobq
   // Every passed job sits in exactly one spot between the fetch queues and
   // the record ring writer. The census counts them by ring and slot and must
   // match the shadow counters, which makes the exactly-once checks
-  // inductive. The sizes below are those of alc_jobq_fetch at four reads
-  // and alc_jobq_cmpl at a two-record queue.
+  // inductive. The sizes below are those of alc_jobq_fetch at four reads,
+  // alc_jobq_cmpl at a one-record queue and the job counters of alc_jobq.
   localparam int unsigned ReadDepth   = 4;
   localparam int unsigned NumBuffers  = ReadDepth + ALC_NUM_RINGS - 1;
   localparam int unsigned BufferWidth = $clog2(NumBuffers);
   localparam int unsigned QueueWidth  = $clog2(NumBuffers + 1);
-  localparam int unsigned RecDepth    = 2;
+  localparam int unsigned RecDepth    = 1;
   localparam int unsigned QueueSpots  = ALC_NUM_RINGS * NumBuffers;
   localparam int unsigned LaterSpots  = 2 + NUM_CORES * CoreDepth + RecDepth;
   localparam int unsigned NumSpots    = QueueSpots + LaterSpots;
-  localparam int unsigned JobsWidth   = 8;
+  localparam int unsigned JobsWidth   = $clog2(2 * NUM_CORES + 9);
 
   typedef struct packed {
     logic [ALC_RING_W-1:0]  ring;
-    logic [ALC_SLOT_W-1:0]  slot;
     logic [BufferWidth-1:0] index;
   } order_t;
 
@@ -504,7 +503,7 @@ module alc_fv_jobq
   stored_key_t [RecDepth-1:0] rec_key;
   logic                       rec_rd;
   logic                       rec_wr;
-  logic [1:0]                 rec_count;
+  logic                       rec_count;
   logic [1:0]                 writer_state;
 
   for (genvar entry = 0; entry < RecDepth; entry++) begin : g_rec_view
@@ -613,9 +612,10 @@ module alc_fv_jobq
     end
   end
 
-  // Buffers named by reads in flight or by queue entries. Every buffer has
-  // at most one holder, checked pairwise to keep the proof free of sums.
-  localparam int unsigned HolderSpots = ReadDepth + QueueSpots;
+  // Buffers named by reads in flight, by queue entries or by the address
+  // beats of a taken descriptor. Every buffer has at most one holder, checked
+  // pairwise to keep the proof free of sums.
+  localparam int unsigned HolderSpots = ReadDepth + QueueSpots + 1;
   localparam int unsigned HolderWidth = $clog2(HolderSpots + 1);
 
   logic [HolderSpots-1:0]                  holder_valid;
@@ -636,6 +636,8 @@ module alc_fv_jobq
         holder_index[ReadDepth+ring*NumBuffers+position] = queue_mem[ring][position];
       end
     end
+    holder_valid[HolderSpots-1] = u_dut.u_fetch.stream_q;
+    holder_index[HolderSpots-1] = u_dut.u_fetch.stream_index_q;
 
     held_buffer   = '0;
     bad_index     = 1'b0;
@@ -658,7 +660,7 @@ module alc_fv_jobq
       end
     end
 
-    buffers_held = HolderWidth'(order_count);
+    buffers_held = HolderWidth'(order_count) + HolderWidth'(u_dut.u_fetch.stream_q);
     for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
       buffers_held = buffers_held + HolderWidth'(queue_count[ring]);
     end
@@ -672,8 +674,7 @@ module alc_fv_jobq
     order_keys_ok = 1'b1;
     for (int unsigned position = 0; position < ReadDepth; position++) begin
       if (held_entry(position, int'(order_rd), int'(order_count), ReadDepth) &&
-          ((int'(order_mem[position].ring) >= NUM_RINGS) ||
-           (order_mem[position].slot >= ALC_SLOT_W'(NumSlots)))) begin
+          (int'(order_mem[position].ring) >= NUM_RINGS)) begin
         order_keys_ok = 1'b0;
       end
     end
@@ -693,7 +694,7 @@ module alc_fv_jobq
   always_comb begin
     int unsigned position;
     pointers_ok = (order_count <= 3'(ReadDepth)) && (order_wr == order_rd + order_count[1:0]) &&
-                  (rec_count <= 2'(RecDepth)) && (rec_wr == (rec_rd ^ rec_count[0]));
+                  (rec_rd == '0) && (rec_wr == '0);
     for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
       position = int'(queue_rd[ring]) + int'(queue_count[ring]);
       if (position >= NumBuffers) begin
@@ -729,12 +730,16 @@ module alc_fv_jobq
     end
   end
 
-  // registered pick of the fetch stage
+  // The registered pick of the fetch stage is one cycle old. In the cycle
+  // after a take it still names the taken buffer, which is then held by the
+  // address beats and no longer queued.
   logic [ ALC_RING_W-1:0] offer_ring;
   logic [BufferWidth-1:0] offer_index;
+  logic                   offer_streamed;
 
-  assign offer_ring  = u_dut.u_fetch.sel_ring_q;
-  assign offer_index = u_dut.u_fetch.sel_index_q;
+  assign offer_ring     = u_dut.u_fetch.sel_ring_q;
+  assign offer_index    = u_dut.u_fetch.sel_index_q;
+  assign offer_streamed = u_dut.u_fetch.stream_q && (u_dut.u_fetch.stream_index_q == offer_index);
 
   `ALC_ASSERT(a_fv_census_keys, (census == open_q) && !stray)
   `ALC_ASSERT(a_fv_census_rings, ring_census == u_dut.ring_jobs_q)
@@ -743,6 +748,7 @@ module alc_fv_jobq
                                    (buffers_held + HolderWidth'(u_dut.u_fetch.free_count) ==
                                     HolderWidth'(NumBuffers)))
   `ALC_ASSERT(a_fv_census_offer, !(u_dut.u_fetch.sel_valid_q && used[offer_index]) ||
+                                 offer_streamed ||
                                  ((queue_count[offer_ring] != '0) &&
                                   (queue_mem[offer_ring][queue_rd[offer_ring]] == offer_index)))
   `ALC_ASSERT(a_fv_census_pointers, pointers_ok)
