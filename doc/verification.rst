@@ -487,10 +487,10 @@ fills and wraps that ring, is written within the depth of the deep task.
 =======  ================  ===============  =====================================  ======  ================
 Task     Size              Engine           Result                                 Time    Target
 =======  ================  ===============  =====================================  ======  ================
-once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       180 s   make formal
-deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              105 s   make formal
-cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           591 s   make formal
-bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          207 s   make formal
+once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       112 s   make formal
+deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              249 s   make formal
+cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           365 s   make formal
+bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          257 s   make formal
 wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       89 s    make formal-deep
 rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       2841 s  make formal-deep
 =======  ================  ===============  =====================================  ======  ================
@@ -499,9 +499,10 @@ The rings task needs 1,834 s of solver time, so it runs outside CI with a
 limit of 5,400 s.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
-formal figures are from the jobq tasks run side by side at a load average of
-about 19. The make formal-deep figures are from runs of its tasks one at a
-time beside other work. In a full
-make formal run at a load average of 20 to 24, once took 483 s, deep 312 s
-and the whole jobq proof 901 s. The cover task runs on the design without
-cutpoints, and most of its time goes to writing its second trace.
+formal figures are from the jobq tasks run side by side, beside make
+formal-deep, at a load average of 7 to 10, and the whole jobq proof took
+366 s. The make formal-deep figures are from runs of its tasks one at a time
+beside other work. In a full make formal run on the RTL before the address
+beats were streamed, at a load average of 20 to 24, once took 483 s, deep
+312 s and the whole jobq proof 901 s. The cover task runs on the design
+without cutpoints, and most of its time goes to writing its second trace.
