@@ -425,7 +425,8 @@ between the fetch queues and the record writer. Together these checks state
 that every passed descriptor gets exactly one record.
 
 The record proofs free the descriptor words, the validation verdict and the
-remainder and gcd units with cutpoints. Memory can return any descriptor and
+remainder and gcd units with cutpoints. The descriptor words are the first
+beat held for the offer and the address beats streamed after the take. Memory can return any descriptor and
 profile, so this only adds behaviour, and the ring, slot and handshake paths
 stay exact. A ring resize restarts the slots of a ring while its older jobs
 are still in flight, so the same ring and slot can be open up to 13 times at
@@ -487,11 +488,11 @@ fills and wraps that ring, is written within the depth of the deep task.
 =======  ================  ===============  =====================================  ======  ================
 Task     Size              Engine           Result                                 Time    Target
 =======  ================  ===============  =====================================  ======  ================
-once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       112 s   make formal
-deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              249 s   make formal
-cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           365 s   make formal
-bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          257 s   make formal
-wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       89 s    make formal-deep
+once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       88 s    make formal
+deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              71 s    make formal
+cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           366 s   make formal
+bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          102 s   make formal
+wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       37 s    make formal-deep
 rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       2841 s  make formal-deep
 =======  ================  ===============  =====================================  ======  ================
 
@@ -500,8 +501,8 @@ limit of 5,400 s.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
 formal figures are from the jobq tasks run side by side, beside make
-formal-deep, at a load average of 7 to 10, and the whole jobq proof took
-366 s. The make formal-deep figures are from runs of its tasks one at a time
+formal-deep, at a load average of 5 to 7, and the whole jobq proof took
+367 s. The make formal-deep figures are from runs of its tasks one at a time
 beside other work. In a full make formal run on the RTL before the address
 beats were streamed, at a load average of 20 to 24, once took 483 s, deep
 312 s and the whole jobq proof 901 s. The cover task runs on the design

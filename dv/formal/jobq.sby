@@ -50,14 +50,15 @@ bound: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DE
 bound_cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 prep -top alc_fv_jobq
 
-# The record proofs free the descriptor words, the validation verdict and
-# the remainder and gcd units. Any descriptor and profile can come from
+# The record proofs free the descriptor words (the offered first beat and the
+# address beats streamed after the take), the validation verdict and the
+# remainder and gcd units. Any descriptor and profile can come from
 # memory, so this only widens the behaviour and leaves the ring, slot and
 # handshake paths intact. The checks inside the freed units go with them.
-once: cutpoint n:u_dut.u_fetch.head_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-rings: cutpoint n:u_dut.u_fetch.head_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-deep: cutpoint n:u_dut.u_fetch.head_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-wrap: cutpoint n:u_dut.u_fetch.head_q n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+once: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+rings: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+deep: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+wrap: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
 deep: delete t:$check n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* n:u_dut.u_valid.a_valid_check_steps %u %i
 
 # The unbounded proof keeps the harness checks that the census makes
