@@ -493,17 +493,17 @@ deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48           
 cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           366 s   make formal
 bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          102 s   make formal
 wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       37 s    make formal-deep
-rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       2841 s  make formal-deep
+rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       885 s   make formal-deep
 =======  ================  ===============  =====================================  ======  ================
 
-The rings task needs 1,834 s of solver time, so it runs outside CI with a
+The rings task needs 875 s of solver time, so it runs outside CI with a
 limit of 5,400 s.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
 formal figures are from the jobq tasks run side by side, beside make
 formal-deep, at a load average of 5 to 7, and the whole jobq proof took
-367 s. The make formal-deep figures are from runs of its tasks one at a time
-beside other work. In a full make formal run on the RTL before the address
-beats were streamed, at a load average of 20 to 24, once took 483 s, deep
+367 s. The make formal-deep figures are from its two tasks run side by
+side at the same time. In a full make formal run on the RTL before the
+address beats were streamed, at a load average of 20 to 24, once took 483 s, deep
 312 s and the whole jobq proof 901 s. The cover task runs on the design
 without cutpoints, and most of its time goes to writing its second trace.
