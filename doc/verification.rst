@@ -425,7 +425,8 @@ between the fetch queues and the record writer. Together these checks state
 that every passed descriptor gets exactly one record.
 
 The record proofs free the descriptor words, the validation verdict and the
-remainder and gcd units with cutpoints. Memory can return any descriptor and
+remainder and gcd units with cutpoints. The descriptor words are the first
+beat held for the offer and the address beats streamed after the take. Memory can return any descriptor and
 profile, so this only adds behaviour, and the ring, slot and handshake paths
 stay exact. A ring resize restarts the slots of a ring while its older jobs
 are still in flight, so the same ring and slot can be open up to 13 times at
@@ -445,13 +446,16 @@ a_fv_census_rings      ring_jobs_q of every ring equals its jobs past the fetch
                        queues.
 a_fv_census_total      Passes less records equal the sum of the open counts,
                        modulo 2^32.
-a_fv_census_buffers    Every descriptor buffer named by a read in flight or a
-                       queue entry is used and has no second holder, and the
-                       held and free buffers add up to seven.
+a_fv_census_buffers    Every descriptor buffer named by a read in flight, a
+                       queue entry or the address beats of a taken descriptor
+                       is used and has no second holder, and the held and free
+                       buffers add up to seven.
 a_fv_census_offer      A registered pick whose buffer is still used is the head
-                       of its ring queue.
+                       of its ring queue, unless it names the buffer whose
+                       address beats are being streamed.
 a_fv_census_pointers   The write pointer of every FIFO equals its read pointer
-                       plus its count.
+                       plus its count, and the one-record queue keeps both
+                       pointers at zero.
 a_fv_census_indices    Reads in flight and ring indices stay within the harness
                        rings and slots.
 a_fv_census_reads      The reads in flight equal the open bursts of the memory
@@ -484,21 +488,22 @@ fills and wraps that ring, is written within the depth of the deep task.
 =======  ================  ===============  =====================================  ======  ================
 Task     Size              Engine           Result                                 Time    Target
 =======  ================  ===============  =====================================  ======  ================
-once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       180 s   make formal
-deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              105 s   make formal
-cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           591 s   make formal
-bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          207 s   make formal
-wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       89 s    make formal-deep
-rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       2841 s  make formal-deep
+once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       88 s    make formal
+deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              71 s    make formal
+cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           366 s   make formal
+bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          102 s   make formal
+wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       37 s    make formal-deep
+rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       885 s   make formal-deep
 =======  ================  ===============  =====================================  ======  ================
 
-The rings task needs 1,834 s of solver time, so it runs outside CI with a
+The rings task needs 875 s of solver time, so it runs outside CI with a
 limit of 5,400 s.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
-formal figures are from the jobq tasks run side by side at a load average of
-about 19. The make formal-deep figures are from runs of its tasks one at a
-time beside other work. In a full
-make formal run at a load average of 20 to 24, once took 483 s, deep 312 s
-and the whole jobq proof 901 s. The cover task runs on the design without
-cutpoints, and most of its time goes to writing its second trace.
+formal figures are from the jobq tasks run side by side, beside make
+formal-deep, at a load average of 5 to 7, and the whole jobq proof took
+367 s. The make formal-deep figures are from its two tasks run side by
+side at the same time. In a full make formal run on the RTL before the
+address beats were streamed, at a load average of 20 to 24, once took 483 s, deep
+312 s and the whole jobq proof 901 s. The cover task runs on the design
+without cutpoints, and most of its time goes to writing its second trace.
