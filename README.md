@@ -121,8 +121,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, 16-core 2,048-couple build | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 16 of 16 pass, 203,596 extrinsic and as many decision writes checked | | `make gl-top` |
-| gate-level build and run time, 8 cores shared with other jobs | 348 s to build and 738 s to run the 16 tests, 18 minutes in all | | `make gl-top` |
+| gate-level top-level tests, two-core netlist, Verilator | 16 of 16 pass, 208,547 extrinsic writes checked | | `make gl-top` |
+| gate-level build and run time, 8 cores shared with other jobs | 372 s to build and 582 s to run the 16 tests, 16 minutes in all | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
