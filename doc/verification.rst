@@ -310,42 +310,39 @@ targets build and run in one recipe.
 The time of each target is given below. The earlier figures are those of
 the scripts before these changes, with the targets run one at a time and at
 most two builds or mutant rows at once (load average 20 to 26). The later
-figures are as .ci/run printed them in one run on a fresh clone, which
-chose 4 build jobs and 8 mutant jobs with 16 GB available (load average 7
-to 27). Both runs shared the 8-core machine with other work. The targets of
-make test ran four at once in the later run, so each took longer than
-alone, and the slot of test-top-full and perf-top set the time of make
+figures are as .ci/run printed them in one passing run on a fresh clone,
+which chose 2 build jobs and 4 mutant jobs with 9 GB available. That run
+shared the 8-core machine with a layout run and, for its first 25 minutes,
+with a second copy of the same CI run, so the figures are above those of an
+idle machine. The slot of test-top-full and perf-top set the time of make
 test.
 
 ====================  ===========  ===========  =====================================
 Target                Earlier (s)  Later (s)    Note
 ====================  ===========  ===========  =====================================
-make lint                      81           46  50 and 45 when timed back to back
-make test                   3,055        1,345  10 passed, 0 failed
-make test-model                73           53
-make test-ram                  95           87
-make test-siso                167          218
-make test-core                228          479
-make test-dma                 264          285
-make test-ctrl                417          967
-make test-slice               307          332
-make test-top                 708        1,085
-make test-top-full            736        1,203
-make perf-top                  60          142
-make elab                     130          117  134 and 116 when timed back to back
-make formal                 1,796          672  FAIL in both runs, see below
-make coverage               1,228          192
-make mutants                1,641          604  29 killed, row 17 waived
-total                       7,931        2,976
+make lint                      81           42
+make test                   3,055          986  10 passed, 0 failed
+make test-model                73           25
+make test-ram                  95           44
+make test-siso                167          121
+make test-core                228          175
+make test-dma                 264          153
+make test-ctrl                417          259
+make test-slice               307          196
+make test-top                 708          371
+make test-top-full            736          424
+make perf-top                  60          201
+make elab                     130          104
+make formal                 1,796          579  FAIL in the earlier run, see below
+make coverage               1,228          272
+make mutants                1,641          603  29 killed, row 17 waived
+total                       7,931        2,586
 ====================  ===========  ===========  =====================================
 
-The figures of lint and elab timed back to back are from the old and the
-new target under the same load, with two jobs. make formal is unchanged.
-It failed in the earlier run because the jobq proof reached its 900 s
-limit, and in the later run because the dma_rd_short and dma_rd_long
-bounded proofs reached their 400 s limit. Run again outside CI at a load
-average of about 15, dma_rd_long passed in 381 s and dma_rd_short reached
-the limit again, so these limits are too tight for a loaded machine.
+The earlier run of make formal failed because the jobq proof reached its
+900 s limit. The three alc_dma proofs have a 900 s limit as well, because
+on a loaded machine their bounded runs take more than 400 s (dma_rd_short
+494 s and dma_rd_long 467 s in the later run).
 
 8. Mutants
 ==========

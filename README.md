@@ -164,4 +164,4 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured. A cover group sampled on the rising clock edge did not count a one-cycle pulse register set on the edge before, so the pulse-driven groups sample on the falling edge. cg_reset and cg_abort still sample pulses on the rising edge and are hit today, but single-cycle events there can be under-counted |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
-| CI time | `.ci/run` took 2,976 s (about 50 minutes) on a fresh clone, on 8 cores shared with other work (load average 7 to 27): lint 46 s, test 1,345 s, elab 117 s, formal 672 s, coverage 192 s, mutants 604 s, against the half-hour aim. make formal failed in that run, because the dma_rd_short and dma_rd_long bounded proofs reached their 400 s limit under the load. An earlier run on the scripts before the parallel test slots took 1,948 s, under a load that was not recorded. doc/verification.rst section 7 gives the times of each target |
+| CI time | `.ci/run` took 2,586 s (about 43 minutes) on a fresh clone, on 8 cores shared with a layout run and, for its first 25 minutes, a second CI run: lint 42 s, test 986 s, elab 104 s, formal 579 s, coverage 272 s, mutants 603 s, against the half-hour aim. It chose 2 build jobs because only 9 GB were available. doc/verification.rst section 7 gives the times of each target |
