@@ -153,7 +153,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | --- | --- |
 | slice over its cell budget | 81,540 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after three rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,424 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,088), alc_derm (10,240) and alc_core_ctrl (8,787: two stored job contexts of 840 bits, every field of which some port reads, and the three port selects). Gating the clock of the two context banks and reading the drain context in alc_enc in place of its 324-bit copy are the next levers. The layout hardens the slice as two levels for this reason |
 | shared units over their cell budget | 33,394 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 767 bits in flops, and alc_dma holds 10,512 cells since one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
-| layout not finished | `make pnr` has been started once, and no level has finished, so no layout figure is given in the results. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) passed global route with no overflow, a worst setup slack of -1.94 ps and a worst hold slack of -4.6 ps (WC) left after 76 minutes of repair. Its detailed route was in its third pass with 1,190 violations after 93 minutes, holding 14.2 GB, when the run had to stop. The alc_slice and top levels were not started. Hold repair took so long because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port missed hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
+| layout not finished | `make pnr` has been started once, and no level has finished, so no layout figure is given in the results. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) passed global route with no overflow, a worst setup slack of -1.94 ps and a worst hold slack of -4.6 ps (WC) left after 50 minutes of repair in a 76-minute global route step. Its detailed route was in its third pass with 1,190 violations after 93 minutes, holding 14.2 GB, when the run had to stop. The alc_slice and top levels were not started. Hold repair took so long because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port missed hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
