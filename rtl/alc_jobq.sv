@@ -73,21 +73,6 @@ module alc_jobq
   localparam int unsigned JobCountWidth = $clog2(MaxInFlight + 1);
   localparam int unsigned CoreWidth = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS);
-  localparam int unsigned AddrTop = (ADDR_WIDTH < ALC_ADDR_W) ? ADDR_WIDTH : ALC_ADDR_W;
-  localparam alc_addr_t AddrKept = ALC_ADDR_W'((64'd1 << AddrTop) - 64'd1) & ~ALC_ADDR_W'(15);
-
-  // Validation admits only aligned addresses below ADDR_WIDTH, so the other
-  // address bits of a job are zero and are not held.
-  function automatic alc_job_ctx_t kept_fields(alc_job_ctx_t ctx);
-    alc_job_ctx_t fields;
-    fields = ctx;
-    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
-      fields.llr_addr[replica] = ctx.llr_addr[replica] & AddrKept;
-    end
-    fields.dec_addr  = ctx.dec_addr & AddrKept;
-    fields.code_addr = ctx.code_addr & AddrKept;
-    return fields;
-  endfunction
 
   // ==========================================================================
   // Fetch
@@ -252,7 +237,7 @@ module alc_jobq
   assign direct       = job_valid && held_valid_q && !job_aborted && (job.ring < held_q.ring);
   assign dispatch     = (direct || held_ready) && !dispatch_hold_i && (|target);
   assign disp_valid_o = dispatch ? target : '0;
-  assign disp_ctx_o   = kept_fields(direct ? job : held_q);
+  assign disp_ctx_o   = alc_job_kept_addrs(direct ? job : held_q, ADDR_WIDTH);
   assign job_ready    = !held_valid_q || (direct && dispatch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +246,7 @@ module alc_jobq
       held_q       <= '0;
     end else if (job_valid && !held_valid_q) begin
       held_valid_q <= 1'b1;
-      held_q       <= kept_fields(job);
+      held_q       <= alc_job_kept_addrs(job, ADDR_WIDTH);
     end else if ((dispatch && !direct) || (local_held && local_ready)) begin
       held_valid_q <= 1'b0;
     end

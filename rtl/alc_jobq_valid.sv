@@ -72,8 +72,6 @@ module alc_jobq_valid
   localparam int unsigned MinCouples = ALC_MIN_COUPLES;
   localparam int unsigned AddrBits = 64;
   localparam int unsigned NumAddrs = ALC_MAX_REPLICAS + 2;
-  localparam int unsigned AddrTop = (ADDR_WIDTH < ALC_ADDR_W) ? ADDR_WIDTH : ALC_ADDR_W;
-  localparam alc_addr_t AddrKept = ALC_ADDR_W'((64'd1 << AddrTop) - 64'd1) & ~ALC_ADDR_W'(15);
 
   // beat of the descriptor that carries address field index, llr_addr first
   function automatic logic [BeatWidth-1:0] addr_beat(input int unsigned index);
@@ -541,16 +539,7 @@ module alc_jobq_valid
 
   assign job_valid_o = (state_q == V_JOB);
 
-  // Every address a job uses is aligned and below ADDR_WIDTH, so the bits
-  // outside that range go out as zero and need no flops here or at dispatch.
-  always_comb begin
-    job_o = ctx_q;
-    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
-      job_o.llr_addr[replica] = ctx_q.llr_addr[replica] & AddrKept;
-    end
-    job_o.dec_addr  = ctx_q.dec_addr & AddrKept;
-    job_o.code_addr = ctx_q.code_addr & AddrKept;
-  end
+  assign job_o       = alc_job_kept_addrs(ctx_q, ADDR_WIDTH);
   assign rej_valid_o = (state_q == V_REJECT);
 
   always_comb begin

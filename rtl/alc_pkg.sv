@@ -358,6 +358,23 @@ package alc_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Validation admits only aligned addresses below the manager's address
+  // width, so the other address bits of a job are zero and need no flops.
+  function automatic alc_job_ctx_t alc_job_kept_addrs(input alc_job_ctx_t ctx,
+                                                      input int unsigned addr_width);
+    alc_job_ctx_t kept_ctx;
+    alc_addr_t    kept;
+    kept = ALC_ADDR_W'((64'd1 << ((addr_width < ALC_ADDR_W) ? addr_width : ALC_ADDR_W)) - 64'd1) &
+           ~ALC_ADDR_W'(15);
+    kept_ctx = ctx;
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      kept_ctx.llr_addr[replica] = ctx.llr_addr[replica] & kept;
+    end
+    kept_ctx.dec_addr  = ctx.dec_addr & kept;
+    kept_ctx.code_addr = ctx.code_addr & kept;
+    return kept_ctx;
+  endfunction
+
   // ==========================================================================
   // Memory client ports of alc_dma
   // ==========================================================================
