@@ -51,4 +51,11 @@ export MAX_ROUTING_LAYER = M7
 export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
+
+# Clock tree latency of the level (ps) for its port delays in
+# constraint.sdc: the latest (WC) and earliest (BC) latency its registers
+# see. Estimates from the alc_siso tree, not yet read from a tree of this
+# level.
+export ALC_PORT_LATENCY_IN  = 400
+export ALC_PORT_LATENCY_OUT = 150
 endif

@@ -30,10 +30,41 @@ set output_min -10
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay  -max $input_max  -clock clk_i $data_inputs
-set_input_delay  -min $input_min  -clock clk_i $data_inputs
-set_output_delay -max $output_max -clock clk_i [all_outputs]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+# The logic on the far side of a port runs on the same clock tree as this
+# level, so port delays count from virtual clocks that carry the tree
+# latency of the level (ps, from its config; 0 where no clock tree is
+# built). Input arrivals count from the latest latency (WC), so that input
+# hold holds at both corners after the tree is built, and output demands
+# from the earliest (BC), so that the hold of the capturing flop holds at
+# both corners. Setup is pessimistic by the spread. The latency is a source
+# latency, because the flow propagates every clock after the tree is built
+# and drops the ideal latency of a propagated clock. Before the tree is
+# built, the registers of the level see the same latency as the inputs.
+set port_latency_in  [expr {[info exists ::env(ALC_PORT_LATENCY_IN)]  ? $::env(ALC_PORT_LATENCY_IN)  : 0}]
+set port_latency_out [expr {[info exists ::env(ALC_PORT_LATENCY_OUT)] ? $::env(ALC_PORT_LATENCY_OUT) : 0}]
+
+create_clock -name clk_in  -period $clock_period
+create_clock -name clk_out -period $clock_period
+set_clock_latency -source $port_latency_in  [get_clocks clk_in]
+set_clock_latency -source $port_latency_out [get_clocks clk_out]
+set_clock_latency $port_latency_in [get_clocks clk_i]
+set_clock_uncertainty -setup 50 [get_clocks {clk_in clk_out}]
+set_clock_uncertainty -hold 10 [get_clocks {clk_in clk_out}]
+
+set_input_delay  -max $input_max  -clock clk_in  $data_inputs
+set_input_delay  -min $input_min  -clock clk_in  $data_inputs
+set_output_delay -max $output_max -clock clk_out [all_outputs]
+set_output_delay -min $output_min -clock clk_out [all_outputs]
+
+# alc_siso block only: the step and its meta come from the fetch queue of
+# alc_core, three flops deep, through its read select and nothing else.
+# The forward recursion takes the step without a register, so the general
+# interconnect budget does not apply.
+set step_input_max 200
+set step_inputs [get_ports -quiet {in_step_i* in_meta_i*}]
+if {[llength $step_inputs] > 0} {
+  set_input_delay -max $step_input_max -clock clk_in $step_inputs
+}
 
 # ----------------------------------------------------------------------------
 # Reset

@@ -53,3 +53,13 @@ export MAX_ROUTING_LAYER = M6
 export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
+
+# Clock tree latency of the level (ps) for its port delays in
+# constraint.sdc: the latest (WC) and earliest (BC) latency its registers
+# see. Estimates from the alc_siso tree, not yet read from a tree of this
+# level. Only the layout sets them; the synthesis builds keep an ideal
+# clock.
+ifneq ($(ALC_BLOCK_NICKNAME),)
+export ALC_PORT_LATENCY_IN  = 400
+export ALC_PORT_LATENCY_OUT = 150
+endif

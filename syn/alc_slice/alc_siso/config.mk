@@ -26,3 +26,10 @@ export VERILOG_FILES := $(call alc_sources,alc_layout.f)
 export MAX_ROUTING_LAYER = M5
 export CORE_UTILIZATION  = 35
 export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/alc_siso/pdn.tcl
+
+# Clock tree latency of the block (ps) for its port delays in
+# constraint.sdc: the latest (WC) and earliest (BC) latency its registers
+# see. The first layout run of the block built a tree of about 390 ps at
+# WC. The BC figure is an estimate, set below any BC latency expected.
+export ALC_PORT_LATENCY_IN  = 380
+export ALC_PORT_LATENCY_OUT = 150
