@@ -45,7 +45,7 @@ The findings of the first review are listed below.
      - Descriptor reads outstanding at abort or halt either moved a reprogrammed ring's index or left passed descriptors without a record.
      - serious
      - The consumer index advances only as data returns in order while the ring runs. Late data is dropped. Abort completion and ring reprogramming wait for zero outstanding reads.
-     - test-ctrl abort and desc_err, test-top abort and desc_err, and the exactly-once proof of make formal (bounded, depth 22)
+     - test-ctrl abort and descerr, test-top abort and desc_err, and the exactly-once proof of alc_jobq: proved by k-induction at one core and one ring and bounded at depth 48 with two cores and two rings (make formal), proved with two rings (make formal-deep)
    * - DR-5
      - A completion write error still advanced the producer index, so software read a stale record.
      - serious
@@ -55,7 +55,7 @@ The findings of the first review are listed below.
      - The watchdog fired on legitimate back-pressure (full completion ring, waiting for the decoder).
      - serious
      - The watchdog counts from dispatch to record hand-over and pauses while READY and while the record waits for ring space.
-     - test-top watchdog (TIMEOUT under a short limit) and watchdog_pause (jobs held in READY and with the completion ring full past the limit, all completing OK)
+     - test-top watchdog (TIMEOUT under a short limit) and watchdog_pause (jobs held in READY and with the completion ring full past the limit, all completing OK), and the job bound of 40 cycles proved on an abstracted single core (make formal, jobq task bound)
    * - DR-7
      - The latency budget assumed the re-encoder off and missed the target with it on (11,934 cycles).
      - serious
@@ -75,7 +75,7 @@ The findings of the first review are listed below.
      - Window boundaries start at zero in the first iteration and may cost accuracy at rate 6/7.
      - open
      - Measured with the bit-true model against floating-point max-log-MAP before the window schedule is final.
-     - make accuracy-probe: 0.12 dB (rate 4/5) and 0.09 dB (rate 6/7) at W = 32, within 0.15 dB, so boundaries stay zero in the first iteration
+     - make accuracy-probe first gave 0.12 dB (rate 4/5) and 0.09 dB (rate 6/7) at W = 32 with fewer frame errors, so boundaries stay zero in the first iteration. The full study (make accuracy) gives 0.13 and 0.12 dB at W = 32 against 0.15 dB.
    * - DR-11
      - The read-capacity line of the budget was wrong, and four 8-bit replicas need 1.38 beats per clock.
      - minor
@@ -100,7 +100,7 @@ The second review's cases are listed below.
      - Sixteen cores draining together each took a shared write-staging slot for re-encoded data and then needed a second for decisions. All eight slots were held by partial bursts and no burst could complete.
      - serious
      - A writer asks for the bus only with a complete burst in its own buffer and sends it without gaps, so no shared resource is held while data is awaited.
-     - make perf-top (16 cores draining mother-rate output together) and the bounded alc_dma write proof of make formal
+     - make perf-top (16 cores draining mother-rate output together), test-dma late_write, and the bounded alc_dma write proof of make formal
    * - R2-2
      - A profile was disabled and rewritten during the gcd step of a validation that had not yet taken its reference, and the job used the new tables.
      - serious
@@ -114,13 +114,13 @@ The second review's cases are listed below.
    * - R2-4
      - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
      - serious
-     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,886 cycles at rate 4/5, 10,857 at rate 6/7 and 11,183 at rate 1/3 with W = 64. The margin depends on that shallow buffering, and a deeper loader must be measured again.
+     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,886 cycles at rate 4/5, 10,851 at rate 6/7 and 11,183 at rate 1/3 with W = 64. The margin depends on that shallow buffering, and a deeper loader must be measured again.
      - make perf-top, tests perf_latency_r45, perf_latency_r67 and perf_latency_w64
    * - R2-5
      - Training window boundaries in the first iteration, the fallback for a missed accuracy target, does not fit two window banks.
      - moderate
-     - No change. The accuracy probe meets the target with zero boundaries, so the fallback is not built and two banks stay.
-     - make accuracy-probe
+     - No change. The accuracy target is met with zero boundaries, so the fallback is not built and two banks stay.
+     - make accuracy-probe, then make accuracy
 
 4. Review of the area and timing changes
 ========================================
@@ -144,7 +144,7 @@ write parking. The findings are listed below.
      - With five read clients, two clients each issue 16 bursts of 16 beats and hold rd_ready_o low. All 32 reorder slots are then reserved and the other clients fall from 1.0 to 0.08 beats per clock, although the unit description said a stalled client stalls only itself.
      - minor
      - The unit description now states that one stalled client holds at most half of the buffer and that two or more can stall the rest. alc_derm and alc_jobq keep at most four bursts in flight, so the block's own clients never reach it.
-     - tb_dma stall covers one stalled client only; the two-client case has no test and is listed in the known issues
+     - tb_dma stall covers one stalled client only. The two-client case has no test and is listed in the known issues.
    * - R3-2
      - CRC early stop at N = 2,036, W = 32, Lp = 32: later half-iterations take 2,303 cycles against 2,085 without early stop, so the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5. The SISO stops backward issue for the whole hold instead of only the first write.
      - minor
