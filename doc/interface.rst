@@ -172,15 +172,18 @@ OKAY is an error for the transfer that carries it.
 4. Reset
 ========
 
-Asserting rst_ni resets every register to the value in section 5, disables
-every ring and profile, and abandons every job without a record. The profile
-tables are RAM and keep no defined value through reset, so software writes
-every table word of a profile before enabling it. While rst_ni is low, and
-for two clock cycles after it rises, every ready and valid output of both bus
-ports is low. A request presented in the first cycle after rst_ni rises is
-held by the requester and accepted once the synchronized reset has ended. The
-AXI4 subordinate must be reset together with the block, because transfers in
-flight are abandoned.
+The block has one clock domain and one reset, so no part of it is reset
+alone. Asserting rst_ni resets every register to the value in section 5,
+disables every ring and profile, and abandons every job without a record.
+The profile tables are RAM and keep no defined value through reset, so
+software writes every table word of a profile before enabling it.
+
+Every ready and valid output of both bus ports is low while rst_ni is low.
+The reset is released through a two-stage synchronizer, and the ready
+outputs are registered behind it, so they rise at the third rising clock
+edge after rst_ni rises. A request presented in the first cycle after rst_ni
+rises is held by the requester and accepted then. The AXI4 subordinate must
+be reset together with the block, because transfers in flight are abandoned.
 
 5. Registers
 ============
@@ -326,7 +329,7 @@ The fields of the global registers are as follows.
    * - ERR_STATUS
      - 0
      - VALID
-     - an error record was captured; writing 1 clears VALID and OVERFLOW
+     - an error record was captured, and writing 1 clears VALID and OVERFLOW
    * - ERR_STATUS
      - 1
      - OVERFLOW
@@ -358,7 +361,7 @@ The fields of the global registers are as follows.
    * - CWERR_SLOT
      - 31
      - PENDING
-     - set on the failure; writing 1 clears it and retries the record
+     - set on the failure, and writing 1 clears it and retries the record
    * - CWERR_TAG
      - 31:0
      - TAG
@@ -419,7 +422,9 @@ it. Indices count modulo ``2^SIZE``.
 
 Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or has descriptor
 reads outstanding returns SLVERR and changes nothing. An accepted write to
-SIZE sets PROD and CONS to 0. A ring with SIZE 0 fetches nothing.
+SIZE sets PROD and CONS to 0. A ring with SIZE 0 fetches nothing. Every write
+to CTRL sets ENABLE from bit 0, so an abort of a running ring is requested by
+writing 0x3.
 
 An enabled ring that is not halted or aborting fetches the descriptors from
 CONS up to PROD. CONS advances past a descriptor when its data returns, in
@@ -783,10 +788,10 @@ Every status and what the block does with it is given below.
      - outcome
    * - 0x00
      - OK
-     - decoded; outputs written; early stop off, or it stopped the job
+     - decoded and outputs written, with early stop off or met
    * - 0x01
      - NOT_CONVERGED
-     - early stop enabled but not met by the last half-iteration; outputs written
+     - early stop enabled but not met by the last half-iteration, outputs written
    * - 0x10 to 0x1A
      - validation causes
      - record only, no core touched
@@ -798,13 +803,13 @@ Every status and what the block does with it is given below.
      - decoding skipped, nothing written, record
    * - 0x22
      - WRITE_ERR
-     - an output write failed; record after every write response has returned
+     - an output write failed, record after every write response has returned
    * - 0x23
      - TIMEOUT
-     - the watchdog expired; the job is aborted, record
+     - the watchdog expired, the job is aborted, record
    * - 0x24
      - ABORTED
-     - the job's ring was aborted; record
+     - the job's ring was aborted, record
 
 A completion-record write that fails sets CWERR_SLOT.PENDING with the slot and
 CWERR_TAG, holds PROD, stops further record writes and sets
@@ -864,30 +869,37 @@ The outcomes where requests meet on one resource are listed below.
    * - case
      - outcome
    * - profile disabled while a descriptor of it is being validated
-     - the validation took a reference in the cycle it saw the profile enabled, so the tables stay locked until the job's own copy is complete and the job uses the old profile; a take and a disable in the same cycle leave the profile disabled and referenced
+     - the validation took a reference in the cycle it saw the profile enabled, so the tables stay locked until the job's own copy is complete and the job uses the old profile. A take and a disable in the same cycle leave the profile disabled and referenced.
    * - profile table write while LOCKED
      - SLVERR, no change
    * - doorbell (PROD write) while the ring is fetching
      - descriptors up to the new PROD are fetched after the write, in order
    * - abort while a job of the ring completes
-     - a record handed over before the abort reached the job keeps its status; otherwise ABORTED; exactly one record either way
+     - a record handed over before the abort reached the job keeps its status, any other record has ABORTED, and the job gets one record either way
    * - completion ring full
-     - records wait in order and hold their core halves; the watchdog is paused
+     - records wait in order and hold their core halves, and the watchdog is paused
    * - register access in the first cycle after reset
-     - held off by the ready signals for two cycles, then accepted (section 4)
+     - held off by the ready signals until the third clock edge after rst_ni rises, then accepted (section 4)
+   * - IRQ_STATUS bit cleared by software in the cycle its event sets it
+     - the bit stays set
+   * - ERR_STATUS cleared by software in the cycle an error record is captured
+     - the new record is captured, VALID is set and OVERFLOW is clear
+   * - ring CTRL written in the cycle the abort of that ring finishes
+     - the ring ends disabled with ABORT clear, whatever the write held
    * - AXI4-Lite read and write of the same register in one cycle
-     - the order is free: the read returns the value before or after the write
+     - the order is free, and the read returns the value before or after the write
    * - several cores writing records
      - records are written in the order they reach the job queue, not in descriptor order
    * - jobs whose buffers overlap in memory
-     - undefined; software keeps buffers apart
+     - undefined, so software keeps buffers apart
 
 11. Throughput
 ==============
 
 A core decodes one job at a time while its other half loads or drains. At
 N = 752, eight iterations, W = 32 and a 64-couple prologue, a job occupies
-its core for about 13,100 cycles. Each replica adds its own LLR read beats,
+its core for about 12,960 cycles (perf_tput completes 48 jobs on 16 cores in
+38,883 cycles). Each replica adds its own LLR read beats,
 so four 8-bit replicas at rate 1/3 need more read bandwidth than the
 128-bit port carries, and throughput then falls in proportion to the read
 beats per job.
@@ -924,6 +936,6 @@ the last LLR beat.
      - 15.7
 
 Two replicas cost nothing, because each load still fits under the decode of
-the other half. Four replicas make the read port the limit. Its bursts
-average 11.4 beats and 15.7 of them are outstanding on average, which carries
-only 0.83 beats per clock at a 200-cycle latency.
+the other half. Four replicas make the read port the limit. Its bursts then
+average 11.4 beats, and with 15.7 of them outstanding at a 200-cycle latency
+the port carries less than one beat per clock.
