@@ -1,12 +1,13 @@
-==========================================
+===========================================
 Allalin-CTC decoder arithmetic and schedule
-==========================================
+===========================================
 
-This document defines every value that the decoder cores compute, to the
-bit. The bit-true C model in ``dv/model`` follows it, and the RTL must
-produce the same extrinsics, decisions, CRC results, re-encoded bits and
-error counts. Cycle timing is not defined here, only values and their order
-of dependence.
+Each decoder core runs a windowed max-log-MAP turbo decoder with modulo
+state metrics, followed by a tail-biting re-encoder. The rules below fix
+every extrinsic, decision, CRC result, re-encoded bit and error count to the
+bit. The bit-true C model in ``dv/model`` follows them, and the RTL must
+produce the same values. Cycle timing is not defined here, only values and
+their order of dependence.
 
 1. Conventions
 ==============
@@ -197,10 +198,10 @@ The modulo comparison is exact while every set of candidates spans less than
 ``2 dG``. Each state's metric is at least the best metric two steps before
 plus the two smallest branch metrics of those steps, and at most that best
 metric plus the two largest. A candidate adds one branch metric to such a
-vector, so candidates span at most ``3 dG = 1023``. The clip at -217 exists to keep ``dG`` at 341: channel terms
-contribute at most 62 each for the systematic and parity parts, which leaves
-217 for the a-priori vector. The prologues start from the all-zero vector,
-which is within the bound.
+vector, so candidates span at most ``3 dG = 1023``. The clip at -217 keeps
+``dG`` at 341, because the systematic and parity terms contribute at most 62
+each and leave 217 for the a-priori vector. The prologues start from the
+all-zero vector, which is within the bound.
 
 5. Extrinsics and decisions
 ===========================
