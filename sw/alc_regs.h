@@ -46,6 +46,7 @@
 #define ALC_IRQ_RING_HALT                0x00000004u
 #define ALC_IRQ_CWRITE_ERR               0x00000008u
 #define ALC_IRQ_ABORT_DONE_SHIFT         4
+#define ALC_IRQ_ABORT_DONE_MASK          0x000000F0u
 #define ALC_IRQ_ABORT_DONE(r)            (0x00000010u << (r))
 
 #define ALC_ERR_STATUS_VALID             0x00000001u
@@ -57,6 +58,7 @@
 #define ALC_ERR_INFO_RING_SHIFT          16
 #define ALC_ERR_INFO_RING_MASK           0x00030000u
 
+#define ALC_CWERR_SLOT_SLOT_SHIFT        0
 #define ALC_CWERR_SLOT_SLOT_MASK         0x0000FFFFu
 #define ALC_CWERR_SLOT_PENDING           0x80000000u
 
@@ -97,6 +99,9 @@
  * ============================================================================ */
 
 #define ALC_NUM_PROFILES                 8
+#define ALC_NUM_MASKS                    6
+#define ALC_NUM_CIRC_ROWS                7
+#define ALC_NUM_SCALE_WORDS              4
 #define ALC_PROFILE(p)                   (0x1000u + 0x200u * (p))
 
 #define ALC_PROF_CTRL                    0x000u
