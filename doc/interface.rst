@@ -878,6 +878,10 @@ The outcomes where requests meet on one resource are listed below.
      - a record handed over before the abort reached the job keeps its status, any other record has ABORTED, and the job gets one record either way
    * - completion ring full
      - records wait in order and hold their core halves, and the watchdog is paused
+   * - watchdog expiry in the cycle the job's ring abort reaches it
+     - the record has ABORTED
+   * - WDOG_LIMIT written while jobs run
+     - the new limit applies to the running jobs with their counts kept, so a job whose count already reaches it is aborted with TIMEOUT, and 0 holds every count
    * - register access in the first cycle after reset
      - held off by the ready signals until the third clock edge after rst_ni rises, then accepted (section 4)
    * - IRQ_STATUS bit cleared by software in the cycle its event sets it
