@@ -11,7 +11,6 @@ module tb_siso_model (
   import alc_dpi_pkg::*;
   import tb_siso_ref_pkg::*;
 
-  localparam int WatchdogMin = 4000;
   localparam int Amplitude = 10;
   localparam int Noise = 20;
 
@@ -26,60 +25,10 @@ module tb_siso_model (
       '{0, 7, 6, 1, 3, 4, 5, 2}
   };
 
-  logic           clk;
-  logic           rst_n;
-  alc_code_t      code;
-  logic           hi_start;
-  alc_hi_cfg_t    hi_cfg;
-  logic           hi_done;
-  logic           in_valid;
-  logic           in_ready;
-  alc_step_in_t   in_step;
-  alc_step_meta_t in_meta;
-  logic           out_valid;
-  logic           out_ready;
-  alc_step_out_t  out_data;
-
-  alc_siso dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .code_i     (code),
-    .hi_start_i (hi_start),
-    .hi_cfg_i   (hi_cfg),
-    .hi_hold_i  (1'b0),
-    .hi_cancel_i(1'b0),
-    .hi_done_o  (hi_done),
-    // verilator lint_off PINCONNECTEMPTY
-    .idle_o     (),
-    // verilator lint_on PINCONNECTEMPTY
-    .in_valid_i (in_valid),
-    .in_ready_o (in_ready),
-    .in_step_i  (in_step),
-    .in_meta_i  (in_meta),
-    .out_valid_o(out_valid),
-    .out_ready_i(out_ready),
-    .out_o      (out_data)
-  );
-
-  initial clk = 1'b0;
-  always #1 clk = !clk;
-
-  // ==========================================================================
-  // Random numbers
-  // ==========================================================================
-
-  int unsigned seed_state = 32'h0BAD_5EED;
-
-  function automatic int unsigned rnd();
-    seed_state ^= seed_state << 13;
-    seed_state ^= seed_state >> 17;
-    seed_state ^= seed_state << 5;
-    return seed_state;
-  endfunction
-
-  function automatic int rnd_range(int low, int high);
-    return low + int'(rnd() % int'(high - low + 1));
-  endfunction
+  tb_siso_bench #(
+    .SEED(32'h0BAD_5EED),
+    .NAME("alc_siso against the C model")
+  ) u_bench ();
 
   function automatic int gcd(int a, int b);
     while (b != 0) begin
@@ -122,27 +71,6 @@ module tb_siso_model (
   int             ref_errors;
   int             checked;
   int             nonzero;
-  int             cycle;
-  int             deadline;
-  bit             done_seen;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) begin
-    if (rst_n && cycle > deadline) begin
-      $display("WATCHDOG: no completion by cycle %0d", deadline);
-      $display("FAIL alc_siso against the C model");
-      $fatal(1);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hi_start) begin
-      done_seen <= 1'b0;
-    end else if (hi_done) begin
-      done_seen <= 1'b1;
-    end
-  end
 
   function automatic job_t make_job(int n, int p0, int p1, int p2, int p3, int window, int prologue,
                                     int iterations, int in_gap, int out_stall);
@@ -162,35 +90,15 @@ module tb_siso_model (
 
   // DVB-RCS permutation with random parameters that validation accepts
   function automatic job_t random_job();
-    int n = 4 * rnd_range(12, 512);
+    int n = 4 * u_bench.rnd_range(12, 512);
     int p0;
     do begin
-      p0 = rnd_range(1, n - 1) | 1;
-    end while (gcd(
-        p0, n / 4
-    ) != 1);
-    return make_job(
-        n,
-        p0,
-        4 * rnd_range(
-            0, 63
-        ),
-        4 * rnd_range(
-            0, 63
-        ),
-        4 * rnd_range(
-            0, 63
-        ),
-        (rnd() % 2 == 1) ? 64 : 32,
-        rnd_range(
-            0, 64
-        ),
-        rnd_range(
-            1, 3
-        ),
-        (rnd() % 2 == 1) ? 20 : 0,
-        (rnd() % 2 == 1) ? 30 : 0
-    );
+      p0 = u_bench.rnd_range(1, n - 1) | 1;
+    end while (gcd(p0, n / 4) != 1);
+    return make_job(n, p0, 4 * u_bench.rnd_range(0, 63), 4 * u_bench.rnd_range(0, 63),
+                    4 * u_bench.rnd_range(0, 63), u_bench.coin() ? 64 : 32,
+                    u_bench.rnd_range(0, 64), u_bench.rnd_range(1, 3), u_bench.coin() ? 20 : 0,
+                    u_bench.coin() ? 30 : 0);
   endfunction
 
   // ==========================================================================
@@ -217,7 +125,7 @@ module tb_siso_model (
     alc_dpi_prof_set(model_job, "p0", 0, job.p0 % n);
     for (int r = 0; r < 4; r++) alc_dpi_prof_set(model_job, "q", r, q[r]);
     for (int i = 0; i < 16; i++) begin
-      scales[i] = rnd_range(8, 16);
+      scales[i] = u_bench.rnd_range(8, 16);
       alc_dpi_prof_set(model_job, "scale", i, scales[i]);
     end
     alc_dpi_prof_set(model_job, "mask_period", 0, 1);
@@ -239,13 +147,13 @@ module tb_siso_model (
     alc_dpi_desc_set(model_job, "reenc_mode", 0);
 
     // noisy codeword of random information
-    for (int k = 0; k < n; k++) alc_dpi_info_set(model_job, k, rnd_range(0, 3));
+    for (int k = 0; k < n; k++) alc_dpi_info_set(model_job, k, u_bench.rnd_range(0, 3));
     status = alc_dpi_encode(model_job);
     chan   = new[n];
     for (int k = 0; k < n; k++) begin
       for (int s = 0; s < 6; s++) begin
         int v = (alc_dpi_cw(model_job, k, s) != 0) ? -Amplitude : Amplitude;
-        v          = v + rnd_range(-Noise, Noise);
+        v          = v + u_bench.rnd_range(-Noise, Noise);
         v          = (v > 31) ? 31 : (v < -31) ? -31 : v;
         chan[k][s] = v;
         alc_dpi_chan_set(model_job, k, s, v);
@@ -297,99 +205,56 @@ module tb_siso_model (
     end
   endtask
 
-  // ==========================================================================
-  // Drivers, sampled on the falling edge
-  // ==========================================================================
-
-  task automatic drive_inputs(job_t job, bit first);
-    int total = job.n + (first ? job.prologue : 0);
-    int k = 0;
-    bit fire = 1'b0;
-    in_valid = 1'b0;
-    while (1) begin
-      @(negedge clk);
-      if (fire) k++;
-      if (k == total) begin
-        in_valid = 1'b0;
-        break;
-      end
-      if (!in_valid || fire) begin
-        if (rnd_range(0, 99) < job.in_gap) begin
-          in_valid = 1'b0;
-        end else begin
-          int i = (first && k < job.prologue) ? reference.position(
-              k - job.prologue
-          ) : k - (first ? job.prologue : 0);
-          in_valid = 1'b1;
-          in_step  = steps[i];
-          in_meta  = metas[i];
-        end
-      end
-      fire = in_valid && in_ready;
-    end
-  endtask
-
   // write-back as the core does it, then compare with the model
-  task automatic collect_outputs(job_t job, int h);
-    int            k = 0;
-    bit            fire = 1'b0;
-    bit            dec2 = (h % 2 == 0);
-    alc_step_out_t seen;
-    out_ready = 1'b0;
-    while (k < job.n) begin
-      @(negedge clk);
-      if (fire) begin
-        int addr = int'(seen.meta.addr);
-        int word                        [3];
-        int dec;
-        if (seen !== reference.expected[k]) ref_errors++;
-        if (dec2 && seen.meta.swap) begin
-          word = '{int'(seen.lb), int'(seen.la), int'(seen.lc)};
-          dec  = 2 * int'(seen.decision[0]) + int'(seen.decision[1]);
-        end else begin
-          word = '{int'(seen.la), int'(seen.lb), int'(seen.lc)};
-          dec  = int'(seen.decision);
-        end
-        if (word[0] != 0 || word[1] != 0 || word[2] != 0) nonzero++;
-        if (dec2) ext2[addr] = word;
-        else ext1[addr] = word;
-        for (int l = 0; l < 3; l++) begin
-          int expect_llr = alc_dpi_ext(model_job, h, addr, l);
-          if (word[l] != expect_llr) begin
-            errors++;
-            if (errors <= 10) begin
-              $display("MISMATCH n=%0d h=%0d addr=%0d llr %0d: got %0d, model %0d", job.n, h, addr,
-                       l, word[l], expect_llr);
-            end
-          end
-        end
-        if (dec != alc_dpi_dec(model_job, h, addr)) begin
+  function automatic void check_results(job_t job, int h);
+    bit dec2 = (h % 2 == 0);
+    foreach (u_bench.results[k]) begin
+      alc_step_out_t seen = u_bench.results[k];
+      int            addr = int'(seen.meta.addr);
+      int            word                        [3];
+      int            dec;
+      if (seen !== reference.expected[k]) ref_errors++;
+      if (dec2 && seen.meta.swap) begin
+        word = '{int'(seen.lb), int'(seen.la), int'(seen.lc)};
+        dec  = 2 * int'(seen.decision[0]) + int'(seen.decision[1]);
+      end else begin
+        word = '{int'(seen.la), int'(seen.lb), int'(seen.lc)};
+        dec  = int'(seen.decision);
+      end
+      if (word[0] != 0 || word[1] != 0 || word[2] != 0) nonzero++;
+      if (dec2) ext2[addr] = word;
+      else ext1[addr] = word;
+      for (int l = 0; l < 3; l++) begin
+        int expect_llr = alc_dpi_ext(model_job, h, addr, l);
+        if (word[l] != expect_llr) begin
           errors++;
           if (errors <= 10) begin
-            $display("MISMATCH n=%0d h=%0d addr=%0d decision: got %0d, model %0d", job.n, h, addr,
-                     dec, alc_dpi_dec(model_job, h, addr));
+            $display("MISMATCH n=%0d h=%0d addr=%0d llr %0d: got %0d, model %0d", job.n, h, addr,
+                     l, word[l], expect_llr);
           end
         end
-        checked++;
-        k++;
       end
-      out_ready = (rnd_range(0, 99) >= job.out_stall);
-      fire      = out_valid && out_ready && (k < job.n);
-      seen      = out_data;
+      if (dec != alc_dpi_dec(model_job, h, addr)) begin
+        errors++;
+        if (errors <= 10) begin
+          $display("MISMATCH n=%0d h=%0d addr=%0d decision: got %0d, model %0d", job.n, h, addr,
+                   dec, alc_dpi_dec(model_job, h, addr));
+        end
+      end
+      checked++;
     end
-    out_ready = 1'b0;
-  endtask
+  endfunction
 
   task automatic run_job(int index, job_t job);
     setup_model(job);
-    code          = '0;
-    code.fb_taps  = 3'b101;
-    code.y_taps   = 4'b1101;
-    code.w_taps   = 4'b1001;
-    code.period   = 3'd7;
-    code.swap_en  = 1'b1;
-    code.window64 = (job.window == 64);
-    code.prologue = 7'(job.prologue);
+    u_bench.code          = '0;
+    u_bench.code.fb_taps  = 3'b101;
+    u_bench.code.y_taps   = 4'b1101;
+    u_bench.code.w_taps   = 4'b1001;
+    u_bench.code.period   = 3'd7;
+    u_bench.code.swap_en  = 1'b1;
+    u_bench.code.window64 = (job.window == 64);
+    u_bench.code.prologue = 7'(job.prologue);
     reference.set_job(5, 13, 9, job.n, job.window, job.prologue);
 
     for (int h = 1; h <= 2 * job.iterations; h++) begin
@@ -400,23 +265,14 @@ module tb_siso_model (
       make_steps(job, h);
       reference.run(dec2, first, scale, steps, metas);
 
-      @(negedge clk);
-      hi_cfg.dec2      = dec2;
-      hi_cfg.first     = first;
-      hi_cfg.n_couples = ALC_COUNT_W'(job.n);
-      hi_cfg.window64  = (job.window == 64);
-      hi_cfg.prologue  = 7'(job.prologue);
-      hi_cfg.scale     = ALC_SCALE_W'(scale);
-      hi_start         = 1'b1;
-      @(negedge clk);
-      hi_start = 1'b0;
-
-      deadline = cycle + WatchdogMin + 30 * (job.n + job.window + job.prologue);
+      u_bench.stage = 100 * index + h;
+      u_bench.start_half(dec2, first, job.n, job.window, job.prologue, scale);
       fork
-        drive_inputs(job, first);
-        collect_outputs(job, h);
+        u_bench.drive_inputs(reference, steps, metas, job.n, job.prologue, first, job.in_gap);
+        u_bench.collect_outputs(job.n, job.out_stall);
       join
-      while (!done_seen) @(negedge clk);
+      u_bench.wait_done();
+      check_results(job, h);
     end
     $display("job %0d n=%0d p0=%0d w=%0d lp=%0d iterations=%0d: %0d mismatches so far", index,
              job.n, job.p0, job.window, job.prologue, job.iterations, errors);
@@ -432,17 +288,6 @@ module tb_siso_model (
   initial begin
     done_o     = 1'b0;
     pass_o     = 1'b0;
-    rst_n      = 1'b0;
-    hi_start   = 1'b0;
-    hi_cfg     = '0;
-    in_valid   = 1'b0;
-    in_step    = '0;
-    in_meta    = '0;
-    out_ready  = 1'b0;
-    code       = '0;
-    cycle      = 0;
-    deadline   = WatchdogMin;
-    done_seen  = 1'b0;
     errors     = 0;
     ref_errors = 0;
     checked    = 0;
@@ -455,13 +300,11 @@ module tb_siso_model (
     jobs.push_back(make_job(752, 19, 376, 224, 600, 64, 0, 2, 0, 0));
     for (int r = 0; r < 4; r++) jobs.push_back(random_job());
 
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    u_bench.reset();
 
     foreach (jobs[j]) run_job(j, jobs[j]);
 
-    repeat (10) @(negedge clk);
+    repeat (10) @(negedge u_bench.clk);
     $display("checked %0d results against the model, %0d with a nonzero LLR", checked, nonzero);
     $display("%0d mismatches with the model, %0d with the reference", errors, ref_errors);
     pass_o = (errors == 0) && (ref_errors == 0) && (2 * nonzero > checked);
