@@ -245,14 +245,43 @@ module tb_dma;
     end
   endtask
 
-  function automatic longint others_beats(int unsigned skip);
-    longint sum;
-    sum = 0;
-    for (int c = 0; c < NUM_CLIENTS; c++) begin
-      if (c != int'(skip)) sum += clients[c].rd_beats;
-    end
-    return sum;
+  // stop every client from first on at the bursts it has issued
+  function automatic void stop_clients(int unsigned first);
+    for (int c = first; c < NUM_CLIENTS; c++) clients[c].stop();
   endfunction
+
+  typedef enum int {
+    BEATS_READ,
+    BEATS_WRITE,
+    BEATS_CLIENT0,
+    BEATS_OTHERS
+  } beat_count_e;
+
+  function automatic longint beats(beat_count_e count);
+    longint sum;
+    case (count)
+      BEATS_READ:    return mem.r_beats;
+      BEATS_WRITE:   return mem.w_beats;
+      BEATS_CLIENT0: return clients[0].rd_beats;
+      default: begin
+        sum = 0;
+        for (int c = 1; c < NUM_CLIENTS; c++) sum += clients[c].rd_beats;
+        return sum;
+      end
+    endcase
+  endfunction
+
+  // beats per clock over a window that follows a settling time
+  task automatic measure(beat_count_e count, int unsigned settle, int unsigned window,
+                         output real rate);
+    longint first_beats;
+    longint first_cycle;
+    wait_cycles(settle);
+    first_beats = beats(count);
+    first_cycle = cycle;
+    wait_cycles(window);
+    rate = real'(beats(count) - first_beats) / real'(cycle - first_cycle);
+  endtask
 
   string test_name;
 
@@ -337,9 +366,7 @@ module tb_dma;
 
   // full bursts at a fixed 200-cycle latency with no backpressure
   task automatic test_throughput();
-    longint beats_start;
-    longint window_start;
-    real    rate;
+    real rate;
     cfg = new();
     cfg.addr_width = ADDR_WIDTH;
     cfg.lat_min    = 200;
@@ -351,11 +378,7 @@ module tb_dma;
       clients[c].rd_req_pct  = 100;
       clients[c].add_work(2000, 0);
     end
-    wait_cycles(1000);
-    beats_start  = mem.r_beats;
-    window_start = cycle;
-    wait_cycles(4000);
-    rate = real'(mem.r_beats - beats_start) / real'(cycle - window_start);
+    measure(BEATS_READ, 1000, 4000, rate);
     $display("read throughput at 200-cycle latency: %0.3f beats per clock", rate);
     $display("  %0d reads outstanding at most", mem.rd_outstanding_max);
     if (rate < 0.95) tb_error($sformatf("read throughput %0.3f below 0.95", rate));
@@ -364,26 +387,16 @@ module tb_dma;
                "%0d reads outstanding at most, expected %0d", mem.rd_outstanding_max, ALC_MAX_RD_OUT
                ));
     end
-    for (int c = 0; c < NUM_CLIENTS; c++) begin
-      clients[c].rd_total = clients[c].rd_issued + (clients[c].rd_req_valid ? 1 : 0);
-    end
+    stop_clients(0);
     wait_done("throughput");
 
     // One client alone with rd_ready held high must take a beat on every
     // clock of a long stream, as it does in a one-core build.
     clients[0].add_work(2000, 0);
-    wait_cycles(1000);
-    beats_start  = clients[0].rd_beats;
-    window_start = cycle;
-    wait_cycles(20000);
-    rate = real'(clients[0].rd_beats - beats_start) / real'(cycle - window_start);
-    $display("read throughput of one client: %0.3f beats per clock over %0d cycles", rate,
-             cycle - window_start);
-    if (clients[0].rd_beats - beats_start < cycle - window_start) begin
-      tb_error($sformatf("one client took %0d beats in %0d cycles, below 1.0 per clock",
-                         clients[0].rd_beats - beats_start, cycle - window_start));
-    end
-    clients[0].rd_total = clients[0].rd_issued + (clients[0].rd_req_valid ? 1 : 0);
+    measure(BEATS_CLIENT0, 1000, 20000, rate);
+    $display("read throughput of one client: %0.3f beats per clock over 20000 cycles", rate);
+    if (rate < 1.0) tb_error($sformatf("one client took %0.3f beats per clock, below 1.0", rate));
+    clients[0].stop();
     wait_done("one client throughput");
 
     // Writes are bound by eight bursts outstanding, 8 x 16 beats per
@@ -392,11 +405,7 @@ module tb_dma;
       clients[c].wr_req_pct = 100;
       clients[c].add_work(0, 2000);
     end
-    wait_cycles(1000);
-    beats_start  = mem.w_beats;
-    window_start = cycle;
-    wait_cycles(4000);
-    rate = real'(mem.w_beats - beats_start) / real'(cycle - window_start);
+    measure(BEATS_WRITE, 1000, 4000, rate);
     $display("write throughput at 200-cycle latency: %0.3f beats per clock", rate);
     $display("  %0d writes outstanding at most", mem.wr_outstanding_max);
     if (rate < 0.55) tb_error($sformatf("write throughput %0.3f below 0.55", rate));
@@ -405,9 +414,7 @@ module tb_dma;
           $sformatf(
           "%0d writes outstanding at most, expected %0d", mem.wr_outstanding_max, ALC_MAX_WR_OUT));
     end
-    for (int c = 0; c < NUM_CLIENTS; c++) begin
-      clients[c].wr_total = clients[c].wr_issued + (clients[c].wr_req_valid ? 1 : 0);
-    end
+    stop_clients(0);
     wait_done("write throughput");
   endtask
 
@@ -419,11 +426,6 @@ module tb_dma;
   // slots.
   task automatic test_stall(int unsigned lat_min, int unsigned lat_max, int unsigned interval,
                             real min_ratio);
-    longint base_beats;
-    longint base_cycles;
-    longint stall_beats;
-    longint stall_cycles;
-    longint mark;
     longint held;
     real    base_rate;
     real    stall_rate;
@@ -442,12 +444,7 @@ module tb_dma;
     end
 
     // baseline with client 0 idle
-    wait_cycles(1000);
-    mark = others_beats(0);
-    base_cycles = cycle;
-    wait_cycles(4000);
-    base_beats             = others_beats(0) - mark;
-    base_cycles            = cycle - base_cycles;
+    measure(BEATS_OTHERS, 1000, 4000, base_rate);
 
     // client 0 fills its slots and holds rd_ready low
     clients[0].stall       = 1'b1;
@@ -459,14 +456,8 @@ module tb_dma;
     if (clients[0].rd_beats != 0 || held == 0) begin
       tb_error($sformatf("stalled client took %0d beats, %0d arrived", clients[0].rd_beats, held));
     end
-    mark = others_beats(0);
-    stall_cycles = cycle;
-    wait_cycles(4000);
-    stall_beats = others_beats(0) - mark;
-    stall_cycles = cycle - stall_cycles;
+    measure(BEATS_OTHERS, 0, 4000, stall_rate);
 
-    base_rate = real'(base_beats) / real'(base_cycles);
-    stall_rate = real'(stall_beats) / real'(stall_cycles);
     $display("latency %0d..%0d: other clients %0.3f beats per clock alone, %0.3f stalled", lat_min,
              lat_max, base_rate, stall_rate);
     $display("  stalled client holds %0d beats", held);
@@ -476,21 +467,15 @@ module tb_dma;
 
     // release and drain
     clients[0].stall = 1'b0;
-    for (int c = 1; c < NUM_CLIENTS; c++) begin
-      clients[c].rd_total = clients[c].rd_issued + (clients[c].rd_req_valid ? 1 : 0);
-    end
+    stop_clients(1);
     wait_done("stall");
   endtask
 
   // Client 0 is granted bursts but offers each first beat only 3000 cycles
   // later. The other writers must keep their rate while it waits.
   task automatic test_late_write();
-    longint base_beats;
-    longint base_cycles;
-    longint late_beats;
-    longint late_cycles;
-    real    base_rate;
-    real    late_rate;
+    real base_rate;
+    real late_rate;
     cfg = new();
     cfg.addr_width = ADDR_WIDTH;
     cfg.lat_min    = 20;
@@ -503,12 +488,7 @@ module tb_dma;
     end
 
     // baseline with client 0 idle
-    wait_cycles(1000);
-    base_beats  = mem.w_beats;
-    base_cycles = cycle;
-    wait_cycles(2000);
-    base_beats  = mem.w_beats - base_beats;
-    base_cycles = cycle - base_cycles;
+    measure(BEATS_WRITE, 1000, 2000, base_rate);
 
     // client 0 holds back the first beat of each of its bursts
     clients[0].wr_first_delay = 3000;
@@ -516,14 +496,8 @@ module tb_dma;
     clients[0].add_work(0, 3);
     wait_cycles(100);
     if (clients[0].wr_issued == 0) tb_error("late writer was never granted");
-    late_beats  = mem.w_beats;
-    late_cycles = cycle;
-    wait_cycles(2000);
-    late_beats  = mem.w_beats - late_beats;
-    late_cycles = cycle - late_cycles;
+    measure(BEATS_WRITE, 0, 2000, late_rate);
 
-    base_rate = real'(base_beats) / real'(base_cycles);
-    late_rate = real'(late_beats) / real'(late_cycles);
     $display("write throughput of the other clients: %0.3f alone, %0.3f with a late writer",
              base_rate, late_rate);
     if (late_rate < 0.95 * base_rate) begin
@@ -532,9 +506,7 @@ module tb_dma;
     end
 
     // stop the others and let the late writer finish
-    for (int c = 1; c < NUM_CLIENTS; c++) begin
-      clients[c].wr_total = clients[c].wr_issued + (clients[c].wr_req_valid ? 1 : 0);
-    end
+    stop_clients(1);
     wait_done("late write");
     if (clients[0].wr_done != 3) tb_error("late writer did not finish its bursts");
   endtask

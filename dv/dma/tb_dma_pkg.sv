@@ -69,18 +69,15 @@ package tb_dma_pkg;
     return {mix64(addr ^ 64'h1111), mix64(addr ^ 64'h2222)};
   endfunction
 
-  function automatic logic [1:0] read_resp(longint unsigned addr, int unsigned permille);
-    longint unsigned h;
-    h = mix64(addr ^ 64'h5EAD);
-    if (h % 1000 >= longint'(permille)) begin
-      return RespOkay;
-    end
-    return h[20] ? RespDecErr : RespSlvErr;
-  endfunction
+  // Reads and writes hash the address with their own salt, so one address
+  // can fail on a read and pass on a write.
+  localparam longint unsigned ReadSalt  = 64'h5EAD;
+  localparam longint unsigned WriteSalt = 64'hB0B0;
 
-  function automatic logic [1:0] write_resp(longint unsigned addr, int unsigned permille);
+  function automatic logic [1:0] mem_resp(longint unsigned addr, longint unsigned salt,
+                                          int unsigned permille);
     longint unsigned h;
-    h = mix64(addr ^ 64'hB0B0);
+    h = mix64(addr ^ salt);
     if (h % 1000 >= longint'(permille)) begin
       return RespOkay;
     end
@@ -348,16 +345,16 @@ package tb_dma_pkg;
       if (!(rvalid && !rready)) begin
         rvalid = 1'b0;
         if (rng.chance(cfg.r_valid_pct)) begin
-          int pick;
-          pick = pick_read(now);
-          if (pick >= 0) begin
+          int id;
+          id = pick(1'b0, now);
+          if (id >= 0) begin
             longint unsigned addr;
-            burst     = rd_q[pick][0];
+            burst     = rd_q[id][0];
             addr      = burst.beat_addr(burst.beat);
-            r_current = pick;
+            r_current = id;
             rvalid    = 1'b1;
-            rid       = ALC_ID_W'(pick);
-            rresp     = read_resp(addr, cfg.rd_err_permille);
+            rid       = ALC_ID_W'(id);
+            rresp     = mem_resp(addr, ReadSalt, cfg.rd_err_permille);
             rdata     = (rresp == RespOkay) ? mem_word(addr) : ~mem_word(addr);
             rlast     = (burst.beat == burst.len);
           end
@@ -368,13 +365,13 @@ package tb_dma_pkg;
       if (!(bvalid && !bready)) begin
         bvalid = 1'b0;
         if (rng.chance(cfg.b_valid_pct)) begin
-          int pick;
-          pick = pick_write(now);
-          if (pick >= 0) begin
-            burst  = b_q[pick][0];
+          int id;
+          id = pick(1'b1, now);
+          if (id >= 0) begin
+            burst  = b_q[id][0];
             bvalid = 1'b1;
-            bid    = ALC_ID_W'(pick);
-            bresp  = write_resp(burst.addr, cfg.wr_err_permille);
+            bid    = ALC_ID_W'(id);
+            bresp  = mem_resp(burst.addr, WriteSalt, cfg.wr_err_permille);
           end
         end
       end
@@ -415,46 +412,32 @@ package tb_dma_pkg;
     endfunction
 
     // Data of different IDs interleaves beat by beat when reordering is on,
-    // otherwise the oldest ready burst goes first and runs to its end.
-    function int pick_read(longint now);
+    // otherwise the oldest ready burst goes first and a read burst runs to
+    // its end.
+    function int pick(bit write, longint now);
       int     candidates[$];
       int     oldest;
       longint oldest_at;
       oldest    = -1;
       oldest_at = 0;
       for (int id = 0; id < NumIds; id++) begin
-        if (rd_q[id].size() != 0 && rd_q[id][0].ready_at <= now) begin
+        tb_burst head;
+        head = null;
+        if (write && b_q[id].size() != 0) head = b_q[id][0];
+        if (!write && rd_q[id].size() != 0) head = rd_q[id][0];
+        if (head != null && head.ready_at <= now) begin
           candidates.push_back(id);
-          if (oldest < 0 || rd_q[id][0].ready_at < oldest_at) begin
+          if (oldest < 0 || head.ready_at < oldest_at) begin
             oldest    = id;
-            oldest_at = rd_q[id][0].ready_at;
+            oldest_at = head.ready_at;
           end
         end
       end
       if (candidates.size() == 0) return -1;
-      if (r_current >= 0 && rd_q[r_current].size() != 0 && (!cfg.reorder || rng.chance(60))) begin
+      if (!write && r_current >= 0 && rd_q[r_current].size() != 0 &&
+          (!cfg.reorder || rng.chance(60))) begin
         return r_current;
       end
-      if (!cfg.reorder) return oldest;
-      return candidates[rng.below(candidates.size())];
-    endfunction
-
-    function int pick_write(longint now);
-      int candidates[$];
-      int oldest;
-      longint oldest_at;
-      oldest    = -1;
-      oldest_at = 0;
-      for (int id = 0; id < NumIds; id++) begin
-        if (b_q[id].size() != 0 && b_q[id][0].ready_at <= now) begin
-          candidates.push_back(id);
-          if (oldest < 0 || b_q[id][0].ready_at < oldest_at) begin
-            oldest    = id;
-            oldest_at = b_q[id][0].ready_at;
-          end
-        end
-      end
-      if (candidates.size() == 0) return -1;
       if (!cfg.reorder) return oldest;
       return candidates[rng.below(candidates.size())];
     endfunction
@@ -560,6 +543,12 @@ package tb_dma_pkg;
       wr_total += writes;
     endfunction
 
+    // stop at the bursts already issued or offered
+    function void stop();
+      rd_total = rd_issued + (rd_req_valid ? 1 : 0);
+      wr_total = wr_issued + (wr_req_valid ? 1 : 0);
+    endfunction
+
     function bit done();
       return rd_done == rd_total && wr_done == wr_total && rd_expect.size() == 0 &&
              wr_expect.size() == 0 && !wr_valid;
@@ -609,7 +598,7 @@ package tb_dma_pkg;
           logic            [1:0] resp;
           burst = rd_expect[0];
           addr  = burst.beat_addr(burst.beat);
-          resp  = read_resp(addr, cfg.rd_err_permille);
+          resp  = mem_resp(addr, ReadSalt, cfg.rd_err_permille);
           rd_beats++;
           if (rd_beat.err !== (resp != RespOkay)) begin
             tb_error($sformatf(
@@ -688,7 +677,7 @@ package tb_dma_pkg;
         end else begin
           logic [1:0] resp;
           burst = wr_expect.pop_front();
-          resp  = write_resp(burst.addr, cfg.wr_err_permille);
+          resp  = mem_resp(burst.addr, WriteSalt, cfg.wr_err_permille);
           if (wr_rsp_err !== (resp != RespOkay)) begin
             tb_error($sformatf(
                      "client %0d: write %0d err %0d expected %0d",
