@@ -36,97 +36,38 @@ module alc_fakeram_model #(
 
 endmodule
 
-// The shells keep the PDK cell names and share one file per family.
+// ============================================================================
+// Shells under the PDK cell names
+// ============================================================================
+
+// The shells differ only in name and shape, so one macro writes each of them.
 // verilator lint_off DECLFILENAME
 
-module fakeram7_2048x39 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [10:0]   addr_in,
-  input  logic [38:0]  wd_in,
-  output logic [38:0]  rd_out
-);
+`define ALC_FAKERAM_SHELL(NAME, ROWS, BITS) \
+  module NAME ( \
+    input  logic                    clk, \
+    input  logic                    ce_in, \
+    input  logic                    we_in, \
+    input  logic [$clog2(ROWS)-1:0] addr_in, \
+    input  logic [BITS-1:0]         wd_in, \
+    output logic [BITS-1:0]         rd_out \
+  ); \
+    alc_fakeram_model #( \
+      .DEPTH(ROWS), \
+      .WIDTH(BITS) \
+    ) u_model ( \
+      .clk    (clk), \
+      .ce_in  (ce_in), \
+      .we_in  (we_in), \
+      .addr_in(addr_in), \
+      .wd_in  (wd_in), \
+      .rd_out (rd_out) \
+    ); \
+  endmodule
 
-  alc_fakeram_model #(
-    .DEPTH(2048),
-    .WIDTH(39)
-  ) u_model (
-    .clk    (clk),
-    .ce_in  (ce_in),
-    .we_in  (we_in),
-    .addr_in(addr_in),
-    .wd_in  (wd_in),
-    .rd_out (rd_out)
-  );
+`ALC_FAKERAM_SHELL(fakeram7_2048x39, 2048, 39)
+`ALC_FAKERAM_SHELL(fakeram_512x8,    512,  8)
+`ALC_FAKERAM_SHELL(fakeram7_256x32,  256,  32)
+`ALC_FAKERAM_SHELL(fakeram7_128x64,  128,  64)
 
-endmodule
-
-module fakeram_512x8 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [8:0]   addr_in,
-  input  logic [7:0]  wd_in,
-  output logic [7:0]  rd_out
-);
-
-  alc_fakeram_model #(
-    .DEPTH(512),
-    .WIDTH(8)
-  ) u_model (
-    .clk    (clk),
-    .ce_in  (ce_in),
-    .we_in  (we_in),
-    .addr_in(addr_in),
-    .wd_in  (wd_in),
-    .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram7_256x32 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [7:0]   addr_in,
-  input  logic [31:0]  wd_in,
-  output logic [31:0]  rd_out
-);
-
-  alc_fakeram_model #(
-    .DEPTH(256),
-    .WIDTH(32)
-  ) u_model (
-    .clk    (clk),
-    .ce_in  (ce_in),
-    .we_in  (we_in),
-    .addr_in(addr_in),
-    .wd_in  (wd_in),
-    .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeram7_128x64 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [6:0]   addr_in,
-  input  logic [63:0]  wd_in,
-  output logic [63:0]  rd_out
-);
-
-  alc_fakeram_model #(
-    .DEPTH(128),
-    .WIDTH(64)
-  ) u_model (
-    .clk    (clk),
-    .ce_in  (ce_in),
-    .we_in  (we_in),
-    .addr_in(addr_in),
-    .wd_in  (wd_in),
-    .rd_out (rd_out)
-  );
-
-endmodule
+`undef ALC_FAKERAM_SHELL

@@ -47,92 +47,43 @@ module alc_fakeregfile_model #(
 
 endmodule
 
-// The shells keep the PDK cell names and share one file per family.
+// ============================================================================
+// Shells under the PDK cell names
+// ============================================================================
+
+// The shells differ only in name and shape, so one macro writes each of them.
 // verilator lint_off DECLFILENAME
 
-module fakeregfile_32x46 (
-  input  logic          rclk,
-  input  logic          ren_in,
-  input  logic [4:0]   raddr_in,
-  output logic [45:0]  rdata_out,
-  input  logic          wclk,
-  input  logic          wen_in,
-  input  logic [4:0]   waddr_in,
-  input  logic [45:0]  wdata_in,
-  input  logic [45:0]  wmask_in
-);
+`define ALC_FAKEREGFILE_SHELL(NAME, ROWS, BITS) \
+  module NAME ( \
+    input  logic                    rclk, \
+    input  logic                    ren_in, \
+    input  logic [$clog2(ROWS)-1:0] raddr_in, \
+    output logic [BITS-1:0]         rdata_out, \
+    input  logic                    wclk, \
+    input  logic                    wen_in, \
+    input  logic [$clog2(ROWS)-1:0] waddr_in, \
+    input  logic [BITS-1:0]         wdata_in, \
+    input  logic [BITS-1:0]         wmask_in \
+  ); \
+    alc_fakeregfile_model #( \
+      .DEPTH(ROWS), \
+      .WIDTH(BITS) \
+    ) u_model ( \
+      .rclk     (rclk), \
+      .ren_in   (ren_in), \
+      .raddr_in (raddr_in), \
+      .rdata_out(rdata_out), \
+      .wclk     (wclk), \
+      .wen_in   (wen_in), \
+      .waddr_in (waddr_in), \
+      .wdata_in (wdata_in), \
+      .wmask_in (wmask_in) \
+    ); \
+  endmodule
 
-  alc_fakeregfile_model #(
-    .DEPTH(32),
-    .WIDTH(46)
-  ) u_model (
-    .rclk     (rclk),
-    .ren_in   (ren_in),
-    .raddr_in (raddr_in),
-    .rdata_out(rdata_out),
-    .wclk     (wclk),
-    .wen_in   (wen_in),
-    .waddr_in (waddr_in),
-    .wdata_in (wdata_in),
-    .wmask_in (wmask_in)
-  );
+`ALC_FAKEREGFILE_SHELL(fakeregfile_32x46,  32,  46)
+`ALC_FAKEREGFILE_SHELL(fakeregfile_64x64,  64,  64)
+`ALC_FAKEREGFILE_SHELL(fakeregfile_128x64, 128, 64)
 
-endmodule
-
-module fakeregfile_64x64 (
-  input  logic          rclk,
-  input  logic          ren_in,
-  input  logic [5:0]   raddr_in,
-  output logic [63:0]  rdata_out,
-  input  logic          wclk,
-  input  logic          wen_in,
-  input  logic [5:0]   waddr_in,
-  input  logic [63:0]  wdata_in,
-  input  logic [63:0]  wmask_in
-);
-
-  alc_fakeregfile_model #(
-    .DEPTH(64),
-    .WIDTH(64)
-  ) u_model (
-    .rclk     (rclk),
-    .ren_in   (ren_in),
-    .raddr_in (raddr_in),
-    .rdata_out(rdata_out),
-    .wclk     (wclk),
-    .wen_in   (wen_in),
-    .waddr_in (waddr_in),
-    .wdata_in (wdata_in),
-    .wmask_in (wmask_in)
-  );
-
-endmodule
-
-module fakeregfile_128x64 (
-  input  logic          rclk,
-  input  logic          ren_in,
-  input  logic [6:0]   raddr_in,
-  output logic [63:0]  rdata_out,
-  input  logic          wclk,
-  input  logic          wen_in,
-  input  logic [6:0]   waddr_in,
-  input  logic [63:0]  wdata_in,
-  input  logic [63:0]  wmask_in
-);
-
-  alc_fakeregfile_model #(
-    .DEPTH(128),
-    .WIDTH(64)
-  ) u_model (
-    .rclk     (rclk),
-    .ren_in   (ren_in),
-    .raddr_in (raddr_in),
-    .rdata_out(rdata_out),
-    .wclk     (wclk),
-    .wen_in   (wen_in),
-    .waddr_in (waddr_in),
-    .wdata_in (wdata_in),
-    .wmask_in (wmask_in)
-  );
-
-endmodule
+`undef ALC_FAKEREGFILE_SHELL

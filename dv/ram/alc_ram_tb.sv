@@ -31,30 +31,33 @@ module alc_ram_tb;
   end
 
   for (genvar index = 0; index < Num1rw; index++) begin : g_1rw
-    alc_ram_1rw_check #(
-      .DEPTH(Depth1rw[index]),
-      .WIDTH(Width1rw[index]),
-      .INDEX(index)
+    alc_ram_check #(
+      .DEPTH   (Depth1rw[index]),
+      .WIDTH   (Width1rw[index]),
+      .INDEX   (index),
+      .TWO_PORT(1'b0)
     ) u_check (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .trace_i (trace),
-      .errors_o(errors_1rw[index]),
-      .checks_o(checks_1rw[index])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .trace_i     (trace),
+      .errors_o    (errors_1rw[index]),
+      .checks_o    (checks_1rw[index]),
+      .collisions_o()
     );
   end
 
   for (genvar index = 0; index < Num1r1w; index++) begin : g_1r1w
-    alc_ram_1r1w_check #(
-      .DEPTH(Depth1r1w[index]),
-      .WIDTH(Width1r1w[index]),
-      .INDEX(Num1rw + index)
+    alc_ram_check #(
+      .DEPTH   (Depth1r1w[index]),
+      .WIDTH   (Width1r1w[index]),
+      .INDEX   (Num1rw + index),
+      .TWO_PORT(1'b1)
     ) u_check (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .trace_i (trace),
-      .errors_o(errors_1r1w[index]),
-      .checks_o(checks_1r1w[index]),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .trace_i     (trace),
+      .errors_o    (errors_1r1w[index]),
+      .checks_o    (checks_1r1w[index]),
       .collisions_o(collisions[index])
     );
   end

@@ -8,7 +8,7 @@ test-ram:
 	@set -e; out=$(or $(BUILD),build)/ram; mkdir -p $$out; \
 	src="rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv rtl/alc_ram_1rw_macro.sv \
 	  rtl/alc_ram_1r1w_macro.sv dv/ram/alc_fakeram_model.sv dv/ram/alc_fakeregfile_model.sv \
-	  dv/ram/alc_ram_1rw_check.sv dv/ram/alc_ram_1r1w_check.sv dv/ram/alc_ram_tb.sv"; \
+	  dv/ram/alc_ram_check.sv dv/ram/alc_ram_tb.sv"; \
 	for build in behav macro; do \
 	  defines=; [ $$build = macro ] && defines=+define+ALC_ASAP7_MACROS; \
 	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
