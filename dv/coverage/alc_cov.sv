@@ -42,7 +42,9 @@ module alc_cov_top (
   logic [5:0] reads_q;
   logic [5:0] writes_q;
   logic [5:0] addr_ahead_q;
-  logic       rst_seen_q;
+  logic       rst_seen_q = 1'b0;
+  logic       reset_cut_q;
+  logic       reads_cut_q;
 
   assign ar_fire = m_axi_arvalid_o && m_axi_arready_i;
   assign r_done  = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
@@ -52,10 +54,13 @@ module alc_cov_top (
   assign b_fire  = m_axi_bvalid_i && m_axi_bready_o;
 
   // Outstanding counts
-  // The counters clear one edge after rst_ni falls, so the reset bin still
-  // sees the traffic that the reset cut off.
+  // The counters clear on the first edge after rst_ni falls, and that edge
+  // also keeps the count that the reset cut off. rst_seen_q starts low because
+  // the reset at power-up must not count random initial traffic.
   always_ff @(posedge clk_i) begin
-    rst_seen_q <= rst_ni;
+    rst_seen_q  <= rst_ni;
+    reset_cut_q <= !rst_ni && rst_seen_q;
+    reads_cut_q <= reads_q != '0;
     if (!rst_ni) begin
       reads_q      <= '0;
       writes_q     <= '0;
@@ -83,8 +88,9 @@ module alc_cov_top (
     }
   endgroup
 
-  covergroup cg_reset @(posedge clk_i iff (!rst_ni && rst_seen_q));
-    cp_reset_with_reads: coverpoint (reads_q != '0) {
+  // Sampled on the falling edge, like the other one-cycle events
+  covergroup cg_reset @(negedge clk_i iff reset_cut_q);
+    cp_reset_with_reads: coverpoint reads_cut_q {
       bins in_flight = {1'b1};
     }
   endgroup
@@ -712,7 +718,8 @@ module alc_cov_core
 );
   logic            [           1:0] abort_q;
   logic            [           1:0] abort_rise;
-  alc_half_state_e                  abort_state;
+  logic                             abort_rise_q;
+  alc_half_state_e                  abort_state_q;
   logic                             drained;
   logic            [ALC_HALF_W-1:0] half_limit;
   logic                             stopped;
@@ -744,16 +751,22 @@ module alc_cov_core
   end
 
   // Abort edges
+  // The rise and the half state are registered on the edge where alc_core
+  // first sees abort_i, and sampled on the falling edge. The core testbench
+  // drives abort_i on the falling edge, so the raw rise lasts half a cycle.
+  assign abort_rise = abort_i & ~abort_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q <= '0;
+      abort_q       <= '0;
+      abort_rise_q  <= 1'b0;
+      abort_state_q <= ALC_HALF_FREE;
     end else begin
-      abort_q <= abort_i;
+      abort_q       <= abort_i;
+      abort_rise_q  <= abort_rise != '0;
+      abort_state_q <= abort_rise[0] ? half_state_o[0] : half_state_o[1];
     end
   end
-
-  assign abort_rise  = abort_i & ~abort_q;
-  assign abort_state = abort_rise[0] ? half_state_o[0] : half_state_o[1];
 
   // Load beside decode, counted once per core
   assign load_beside_decode =
@@ -778,8 +791,8 @@ module alc_cov_core
   assign stopped    = (drain_status_o == ALC_ST_OK) && (drain_es_mode != ALC_ES_OFF);
 
   // A FREE half holds no job, so alc_slice never aborts it.
-  covergroup cg_abort @(posedge clk_i iff (rst_ni && abort_rise != '0));
-    cp_half_state: coverpoint abort_state {
+  covergroup cg_abort @(negedge clk_i iff (rst_ni && abort_rise_q));
+    cp_half_state: coverpoint abort_state_q {
       bins loading  = {ALC_HALF_LOADING};
       bins ready    = {ALC_HALF_READY};
       bins decoding = {ALC_HALF_DECODING};
