@@ -51,21 +51,35 @@ syn_var = $$($(SYN_FLOW) -s DESIGN_CONFIG=$(1) $(3) print-$(2) | sed 's/^[A-Z_]*
 
 # The netlist is timed as synthesized and again after repair_design has
 # buffered and resized it, which is the netlist placement starts from.
+# Setup is timed at WC, and hold at BC and WC.
 # $(1) top, $(2) netlists, $(3) config for the libraries, $(4) report,
 # $(5) extra variables of the config
+SYN_TIMING_SECTIONS := "summary as synthesized" "summary after repair_design" \
+                       "worst slack per path group after repair_design" \
+                       "worst paths after repair_design" \
+                       "worst hold paths at BC after repair_design" \
+                       "worst hold paths at WC after repair_design" \
+                       "worst slack per module after repair_design" \
+                       "worst hold slack per module after repair_design"
+SYN_TIMING_FIGURES  := worst_setup_slack_ps worst_hold_slack_bc_ps worst_hold_slack_wc_ps
+
 define syn_timing
-	@echo "timing: $(1) at WC, as synthesized and after repair_design"
+	@echo "timing: $(1), setup at WC and hold at BC and WC, as synthesized and after repair_design"
 	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_SDC=$(CURDIR)/syn/constraint.sdc STA_REPORT=$(4) \
 	  STA_LIBS="$(call syn_var,$(3),WC_LIB_FILES,$(5))" \
+	  STA_BC_LIBS="$(call syn_var,$(3),BC_LIB_FILES,$(5))" \
 	  STA_LEFS="$(call syn_var,$(3),TECH_LEF,$(5)) $(call syn_var,$(3),SC_LEF,$(5)) $(call syn_var,$(3),ADDITIONAL_LEFS,$(5))" \
 	  STA_DONT_USE="$(call syn_var,$(3),DONT_USE_CELLS,$(5))" \
 	  $(OPENROAD) -no_init -no_splash -exit syn/report_timing.tcl > $(basename $(4)).log 2>&1 || \
 	  { tail -n 20 $(basename $(4)).log; exit 1; }
-	@for section in "summary as synthesized" "summary after repair_design" \
-	    "worst paths after repair_design" "worst slack per module after repair_design"; do \
+	@for section in $(SYN_TIMING_SECTIONS); do \
 	  grep -q "^$$section$$" $(4) || { echo "timing: section '$$section' missing in $(4)"; exit 1; }; \
 	done
-	@sed -n '/^summary/,/^$$/p' $(4)
+	@for figure in $(SYN_TIMING_FIGURES); do \
+	  test $$(grep -c "^$$figure  *-\?[0-9][0-9.]*$$" $(4)) -eq 2 || \
+	    { echo "timing: $$figure missing in a summary of $(4)"; exit 1; }; \
+	done
+	@sed -n -e '/^summary/,/^$$/p' -e '/^worst slack per path group after/,/^$$/p' $(4)
 endef
 
 # ----------------------------------------------------------------------------
