@@ -504,3 +504,79 @@ side at the same time. In a full make formal run on the RTL before the
 address beats were streamed, at a load average of 20 to 24, once took 483 s, deep
 312 s and the whole jobq proof 901 s. The cover task runs on the design
 without cutpoints, and most of its time goes to writing its second trace.
+
+10. Timing estimates
+====================
+
+make timing-slice and make timing-layout time the netlists of make
+pnr-synth-slice (one alc_slice at 512 couples) and make pnr-synth (the flat
+two-core layout build) in OpenSTA through openroad, with syn/constraint.sdc
+and no wire parasitics. Each netlist is timed as synthesized and again after
+repair_design has buffered and resized it, which is the netlist that
+placement starts from. Setup is checked at the slow corner with the
+WC_LIB_FILES of the config, and hold at the fast corner with its
+BC_LIB_FILES and at the slow corner. The clock is ideal, because
+ALC_PORT_LATENCY_IN and ALC_PORT_LATENCY_OUT are set only by the layout
+configs, so clk_i and the virtual port clocks clk_in and clk_out carry no
+latency in these runs. The reset synchronizer outputs and the recovery and
+removal checks are left to the layout flow, where the reset tree is built.
+
+OpenSTA groups paths by the capturing clock. Register paths and the input
+paths launched by clk_in fall in the group clk_i, output paths in clk_out,
+and clk_in captures nothing. Every figure below is taken over all groups,
+with the worst path of every endpoint sorted by slack, and the path group
+table adds a row for the paths launched by clk_in, so that port paths are
+never hidden behind the register paths. Top-level ports form a unit of
+their own (ports) in the unit and module tables.
+
+The report (timing.txt in the build folder of the netlist) contains the
+sections below for both netlist states. The target fails when one of the
+sections marked as checked is missing after repair_design, or when either
+summary lacks the worst setup, BC hold or WC hold slack. Negative slack is
+reported and does not fail the target.
+
+=========================================================  =======
+Section                                                    Checked
+=========================================================  =======
+summary (worst slack, total negative slack and failing     yes
+endpoints of setup at WC and of hold at BC and WC)
+worst slack per path group                                 yes
+worst paths (setup at WC)                                  yes
+worst hold paths at BC, worst hold paths at WC             yes
+worst slack per endpoint unit (setup)                      no
+units crossed by the worst path into each failing unit     no
+worst slack per module (setup)                             yes
+worst hold slack per module (BC and WC)                    yes
+=========================================================  =======
+
+The results after repair_design on the present netlists are listed below.
+The hold target applies to the laid-out design, whose flow repairs hold,
+and is given here for reference.
+
+==========================  =================  ==================  ======
+Figure                      make timing-slice  make timing-layout  Target
+==========================  =================  ==================  ======
+worst setup slack, WC       +223.7 ps          +111.1 ps           0
+same, as synthesized        -938.0 ps          -938.0 ps           none
+setup, paths to outputs     +576.8 ps          +806.6 ps           0
+setup, paths from inputs    +531.9 ps          +823.9 ps           0
+worst hold slack, BC        -12.3 ps           -12.3 ps            0
+failing hold endpoints, BC  411 of 11,357      1,480 of 28,381     none
+worst hold slack, WC        +11.1 ps           +37.3 ps            0
+==========================  =================  ==================  ======
+
+The worst setup path of both builds runs from dec_ptr_o of alc_core_ctrl
+into the address registers of alc_perm, through 31 cells in the slice and
+36 in the layout build.
+
+Every failing hold endpoint is an input pin of a fakeram or fakeregfile
+macro. The worst is x_row_q of alc_derm, which drives waddr_in of the
+fakeregfile_64x64 under u_acc_ram with no logic between. The macro models
+give a hold time of 50 ps at both corners, which with the 10 ps hold
+uncertainty is more than the 47.7 ps clock-to-output of the flop at BC.
+These are real paths, not a constraint matter, and the hold repair of the
+layout flow buffers them. At BC the flop endpoints hold with at least
++20.0 ps (slice) and +20.8 ps (layout build), and the output ports with
++19.9 ps and +19.6 ps. The worst WC hold of the slice is an input port
+(wdog_limit_i) straight into a flop, because the 40 ps minimum input delay
+does not scale with the corner while the hold time of the flop does.
