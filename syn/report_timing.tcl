@@ -33,6 +33,9 @@ set checks {
 foreach lef $lefs {
   read_lef $lef
 }
+if {$wc_libraries eq "" || $bc_libraries eq ""} {
+  error "sta: the libraries of a corner are missing"
+}
 define_corners WC BC
 foreach library $wc_libraries {
   read_liberty -corner WC $library
