@@ -346,16 +346,16 @@ class tb_tests;
       env.prepare(job);
       env.submit(job, j % ALC_NUM_RINGS);
     end
-    env.wait_cycles(2500);
+    env.wait_cycles(300);
     waited = 0;
-    while (env.mem.rd_outstanding + env.mem.wr_outstanding == 0 && waited < 5000) begin
+    while (env.mem.rd_outstanding == 0 && waited < 20000) begin
       env.wait_cycles(1);
       waited++;
     end
     tb_info($sformatf("%0d read and %0d write bursts outstanding at reset",
                       env.mem.rd_outstanding, env.mem.wr_outstanding));
-    if (env.mem.rd_outstanding + env.mem.wr_outstanding == 0) begin
-      tb_error("no memory burst outstanding when reset is asserted");
+    if (env.mem.rd_outstanding == 0) begin
+      tb_error("no read burst outstanding when reset is asserted");
     end
 
     // reset with a register read in flight and the memory ready at once
