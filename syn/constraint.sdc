@@ -66,13 +66,15 @@ if {[llength $step_inputs] > 0} {
   set_input_delay -max $step_input_max -clock clk_in $step_inputs
 }
 
-# alc_siso block only: the ready only pops that fetch queue, a few gates
-# ahead of its flops. Without this, the feedthrough from hi_hold_i would be
+# alc_siso block only: the step handshake ends a few gates into alc_core.
+# The ready only pops that fetch queue, and the output valid loads the
+# write-back register and its enables. Both depend on hi_hold_i or
+# hi_cancel_i without a register, so without this the feedthrough would be
 # charged two interconnect budgets and the latency spread.
-set ready_output_max 300
-set ready_outputs [get_ports -quiet in_ready_o]
-if {[llength $ready_outputs] > 0} {
-  set_output_delay -max $ready_output_max -clock clk_out $ready_outputs
+set handshake_output_max 300
+set handshake_outputs [get_ports -quiet {in_ready_o out_valid_o}]
+if {[llength $handshake_outputs] > 0} {
+  set_output_delay -max $handshake_output_max -clock clk_out $handshake_outputs
 }
 
 # ----------------------------------------------------------------------------
