@@ -151,3 +151,79 @@ write parking. The findings are listed below.
      - No change yet. The hold stays within ceil(N/8) - W, which test-core checks. CRC mode is outside the throughput and latency points. Listed in the known issues.
      - make test-core, test crc (budget lines)
 
+
+5. Review of later changes
+==========================
+
+The changes made after the area and timing review were reviewed in the same
+way. They are the streamed descriptor address beats, the held address bits,
+the slot taken from the consumer index and the narrowed counters of
+alc_jobq, the one-record completion queue, the registered read fetch
+arbiter of alc_dma, the package function that cuts job addresses to their
+kept bits, and the port constraints of syn/constraint.sdc. Every case below
+was worked by reading the RTL and the constraints. On the reviewed RTL,
+make test-ctrl, make test-dma and the jobq and dma_rd_short proofs of
+make formal were run with the new assertions on, and they passed. No case
+was run on its own.
+
+Descriptor fetch and validation. A descriptor taken in cycle T is read from
+its buffer in cycles T+1 to T+3 and reaches validation in T+2 to T+4, and
+nothing is offered before T+5. The address beats therefore come without
+gaps and never overlap the next descriptor, and validation waits for the
+last beat before its verdict. The cases worked were a descriptor rejected on
+entry (read error, aborted ring, bad length, disabled profile), a burst
+captured from memory while beats are read out, a lower ring overtaking a
+waiting descriptor, and a ring stopped, halted by a read error or resized
+while its reads were in flight. In each case the kept bursts of a ring
+arrive in slot order from its consumer index, so the slot taken from that
+index is the slot that was read. At most 2 NUM_CORES + 3 jobs can be open at
+once (the job in validation, the held job, two halves per core and the
+queued record), which the narrowed job counters hold. With MAX_COUPLES 512 a
+P0 or Q above 1,023 no longer fits the remainder operands, but the range
+check uses the full width and rejects it as BAD_PERMUTATION. No fault was
+found.
+
+Completion queue. Records offered in the same cycle by two cores of
+different rings are written one after the other, and each lowers the job
+count of its own ring. A record write answered with an error while the next
+record is offered leaves the failed record at the head with the producer
+index held. The next core keeps its record, and its watchdog is paused
+because the record is offered and not taken. No fault was found.
+
+Read fetch of alc_dma. The cases worked were every client requesting in the
+same cycle with 31 of the 32 reorder slots in use, a beat fetched for a
+client that cannot take it (held, or dropped with the fetch position and
+beat count of that client restored when another client is served), a single
+client at one beat per clock, and a stalled client that is served again once
+its output register empties. No fault was found.
+
+Job address bits. At ADDR_WIDTH 40 an address of 2^40 - 16 keeps every bit
+through validation, the held job and dispatch, and 2^40 is rejected. The
+same case shows the fault R4-1, which is older than the reviewed changes.
+
+Port constraints. The reasons given for the three exceptions hold in the
+RTL. in_step_i and in_meta_i of alc_siso are driven only by the three-entry
+step queue of alc_core_fetch through its read select. in_ready_o drives only
+the pop of that queue, which reaches the next state of its read pointer and
+count, while the issue credit uses the registered count. At the top, rst_ni
+reaches only alc_rst_sync, and alc_slice and alc_siso receive the
+synchronized reset. OpenSTA checks recovery and removal by default, and
+current_design returns the name of the linked top in OpenSTA and OpenROAD,
+which was checked on a small netlist. No fault was found.
+
+The fault found is listed below.
+
+.. list-table:: Later change findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - At ADDR_WIDTH 40, a job with DEC_ADDR = 2^40 - 16 and N = 752 passes validation, because section 9.1 of the interface specification checks only the start of each stream, and section 7.2 places its 12 decision beats at consecutive addresses from DEC_ADDR. alc_out and alc_derm count addresses in 48 bits and alc_dma keeps only the low ADDR_WIDTH bits, so beats 2 to 12 are predicted to be written at 0x0 to 0xAF. The LLR and re-encoded streams wrap in the same way.
+     - minor
+     - Open. Either validation also rejects a used stream that does not end below 2^ADDR_WIDTH, or the interface specification states that streams wrap there.
+     - no test yet, predicted by reading alc_derm, alc_out, alc_dma_rd and alc_dma_wr
