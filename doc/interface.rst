@@ -896,6 +896,8 @@ The outcomes where requests meet on one resource are listed below.
      - records are written in the order they reach the job queue, not in descriptor order
    * - jobs whose buffers overlap in memory
      - undefined, so software keeps buffers apart
+   * - a stream that starts below ``2^ADDR_WIDTH`` and runs past it
+     - validation checks only the start address, so the stream continues at address 0 and the record still reports its status. Software places every buffer wholly below ``2^ADDR_WIDTH``.
 
 11. Throughput
 ==============
