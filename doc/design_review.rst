@@ -225,5 +225,5 @@ The fault found is listed below.
    * - R4-1
      - At ADDR_WIDTH 40, a job with DEC_ADDR = 2^40 - 16 and N = 752 passes validation, because section 9.1 of the interface specification checks only the start of each stream, and section 7.2 places its 12 decision beats at consecutive addresses from DEC_ADDR. alc_out and alc_derm count addresses in 48 bits and alc_dma keeps only the low ADDR_WIDTH bits, so beats 2 to 12 are predicted to be written at 0x0 to 0xAF. The LLR and re-encoded streams wrap in the same way.
      - minor
-     - Open. Either validation also rejects a used stream that does not end below 2^ADDR_WIDTH, or the interface specification states that streams wrap there.
+     - The interface specification (section 10) now states that such a stream continues at address 0 and that software places every buffer wholly below 2^ADDR_WIDTH. Validation is unchanged.
      - no test yet, predicted by reading alc_derm, alc_out, alc_dma_rd and alc_dma_wr
