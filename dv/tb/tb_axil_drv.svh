@@ -106,6 +106,90 @@ class tb_axil_drv;
   endtask
 
   // ==========================================================================
+  // Single channel handshakes
+  // ==========================================================================
+
+  // These leave the lock to the caller, so that a test can hold one channel
+  // back while it drives the others.
+
+  int channel_timeout = 4000;
+
+  task send_aw(input logic [15:0] addr, input int gap = 0);
+    int waited;
+    repeat (gap) @(posedge vif.clk_i);
+    vif.awvalid <= 1'b1;
+    vif.awaddr  <= addr;
+    vif.awprot  <= 3'($urandom_range(7, 0));
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.awready && waited < channel_timeout);
+    vif.awvalid <= 1'b0;
+    if (!vif.awready) tb_error($sformatf("write address %h not taken", addr));
+  endtask
+
+  task send_w(input logic [31:0] data, input logic [3:0] strb = 4'hF, input int gap = 0);
+    int waited;
+    repeat (gap) @(posedge vif.clk_i);
+    vif.wvalid <= 1'b1;
+    vif.wdata  <= data;
+    vif.wstrb  <= strb;
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.wready && waited < channel_timeout);
+    vif.wvalid <= 1'b0;
+    if (!vif.wready) tb_error($sformatf("write data %h not taken", data));
+  endtask
+
+  task send_ar(input logic [15:0] addr, input int gap = 0);
+    int waited;
+    repeat (gap) @(posedge vif.clk_i);
+    vif.arvalid <= 1'b1;
+    vif.araddr  <= addr;
+    vif.arprot  <= 3'($urandom_range(7, 0));
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.arready && waited < channel_timeout);
+    vif.arvalid <= 1'b0;
+    if (!vif.arready) tb_error($sformatf("read address %h not taken", addr));
+  endtask
+
+  // BREADY stays low for hold cycles first. The response is -1 on a time-out.
+  task take_b(output int resp, input int hold = 0);
+    int waited;
+    repeat (hold) @(posedge vif.clk_i);
+    vif.bready <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.bvalid && waited < channel_timeout);
+    vif.bready <= 1'b0;
+    resp = vif.bvalid ? int'(vif.bresp) : -1;
+    if (!vif.bvalid) tb_error("no write response");
+  endtask
+
+  task take_r(output logic [31:0] data, output int resp, input int hold = 0);
+    int waited;
+    repeat (hold) @(posedge vif.clk_i);
+    vif.rready <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.rvalid && waited < channel_timeout);
+    vif.rready <= 1'b0;
+    data = vif.rdata;
+    resp = vif.rvalid ? int'(vif.rresp) : -1;
+    if (!vif.rvalid) tb_error("no read response");
+  endtask
+
+  // ==========================================================================
   // Checked accesses
   // ==========================================================================
 
@@ -115,6 +199,16 @@ class tb_axil_drv;
     if (resp != expect_resp && !(resp < 0 && reset_expected)) begin
       tb_error($sformatf("AXI4-Lite write %h = %h: BRESP %0d, expected %0d", addr, data, resp,
                          expect_resp));
+    end
+  endtask
+
+  task write_strb(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                  input int expect_resp = 0);
+    int resp;
+    write_raw(addr, data, strb, resp);
+    if (resp != expect_resp) begin
+      tb_error($sformatf("AXI4-Lite write %h = %h strobe %b: BRESP %0d, expected %0d", addr, data,
+                         strb, resp, expect_resp));
     end
   endtask
 

@@ -1130,6 +1130,8 @@ class tb_tests;
     if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
 
+  `include "tb_tests_regs.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1153,6 +1155,12 @@ class tb_tests;
       "watchdog_pause": test_watchdog_pause();
       "abort_done": test_abort_done();
       "profile_swap": test_profile_swap();
+      "regs_map": test_regs_map();
+      "regs_axil": test_regs_axil();
+      "regs_irq": test_regs_irq();
+      "regs_ring": test_regs_ring();
+      "regs_reset": test_regs_reset();
+      "regs_tables": test_regs_tables();
       "full": test_full();
       "perf_tput": test_perf_tput();
       "perf_tput_rep2": test_perf_tput(2);
