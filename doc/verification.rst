@@ -67,7 +67,8 @@ test-slice         tb_derm, tb_encout                                   Verilato
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
                    cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
-                   abort_done, early_stop
+                   abort_done, early_stop, regs_map, regs_axil,
+                   regs_irq, regs_ring, regs_reset, regs_tables
 test-top           profile_swap, random, memstress                      4 cores with 512 couples
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
@@ -128,7 +129,25 @@ One read client at one beat per clock     tb_dma throughput
 Late first write beat delays only itself  tb_dma late_write
 Replica throughput cost                   perf_tput_rep2, perf_tput_rep4
 Accuracy against floating point           accuracy
+Register map, reset values, access types  regs_map, ctrl regs
+and byte strobes
+AXI4-Lite handshake orders and held       regs_axil
+responses
+Interrupt enable, mask and clear, and     regs_irq, ctrl regs
+the first error capture
+Dispatch hold, ring disable and busy      regs_ring
+flags
+Register transfers cut by a reset         regs_reset, reset
+Profile table access beside validation    regs_tables
 ========================================  =============================================
+
+The register tests hold their expected values in a map written from the
+interface specification. They check only the listed fields, because the
+value read from a reserved bit is not specified. A read that meets a write of
+the same register in one cycle may return either value, and regs_axil counts
+both outcomes. The abort under DISPATCH_HOLD in regs_ring places its rejected
+descriptor first in the ring, because the specification does not say
+whether validation goes on behind jobs that wait for dispatch.
 
 4. Corner cases
 ===============

@@ -247,6 +247,22 @@
 
     env.setup_rings();
     env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h0, 32'h1);
+
+    // enabled rings refuse a new base or size
+    for (int r = 0; r <= ALC_NUM_RINGS; r++) begin
+      logic [15:0] block;
+      logic [63:0] base;
+      block = (r == ALC_NUM_RINGS) ? ALC_REG_CRING_BASE : ring_reg(r, 0);
+      base  = (r == ALC_NUM_RINGS) ? env.cring_base : env.ring_base[r];
+      env.axil.write(block + ALC_RING_BASE_LO, 32'h0, 2);
+      env.axil.write(block + ALC_RING_BASE_HI, 32'h7, 2);
+      env.axil.write(block + ALC_RING_SIZE, 32'h2, 2);
+      env.axil.read_check(block + ALC_RING_BASE_LO, base[31:0]);
+      env.axil.read_check(block + ALC_RING_BASE_HI, 32'(base[47:32]), 32'hFFFF);
+      env.axil.read_check(block + ALC_RING_SIZE,
+                          (r == ALC_NUM_RINGS) ? 32'(env.cring_log2) : 32'(env.ring_log2[r]),
+                          32'hF);
+    end
     fork
       env.consumer();
     join_none
@@ -736,6 +752,60 @@
     env.wait_idle();
     jobs.delete();
 
+    // An abort under DISPATCH_HOLD ends every waiting job with ABORTED. The
+    // rejected descriptor goes first, so that it is validated before the
+    // abort, and keeps its own status.
+    block      = ring_reg(3, 0);
+    first_slot = env.ring_prod[3];
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    for (int j = 0; j < 5; j++) begin
+      jobs.push_back(short_job((j == 0) ? ALC_ST_BAD_LENGTH : ALC_ST_OK));
+      if (j != 0) jobs[$].inject = ALC_ST_ABORTED;
+      env.submit(jobs[$], 3);
+    end
+    env.wait_cycles(3000);
+    if (env.sb.jobs.exists(jobs[0].tag)) tb_info("rejected descriptor without a record under hold");
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 1000, data);
+    env.axil.read(block + ALC_RING_CONS, data);
+    cons   = int'(data[15:0]);
+    passed = (cons - first_slot) & ((1 << env.ring_log2[3]) - 1);
+    tb_info($sformatf("ring 3 aborted under DISPATCH_HOLD with %0d of 5 fetched", passed));
+    foreach (jobs[j]) if (j >= passed) env.sb.forget(jobs[j]);
+    env.drain_records();
+    foreach (jobs[j]) begin
+      if (j < passed && env.sb.jobs.exists(jobs[j].tag)) begin
+        tb_error($sformatf("slot %0d has no record at ABORT_DONE", jobs[j].slot));
+      end
+    end
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    env.ring_prod[3] = cons;
+    env.ring_doorbell(3);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    jobs.delete();
+
+    // a ring of SIZE 0 fetches nothing
+    block = ring_reg(3, 0);
+    env.axil.write(block + ALC_RING_CTRL, 32'h0);
+    env.axil.write(block + ALC_RING_SIZE, 32'h0);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    writes = env.ring_region[3].read_bytes;
+    env.axil.write(block + ALC_RING_PROD, 32'h1);
+    env.wait_cycles(2000);
+    if (env.ring_region[3].read_bytes != writes) tb_error("ring of SIZE 0 read a descriptor");
+    env.axil.read_check(block + ALC_RING_CONS, 32'h0, 32'hFFFF);
+    env.axil.write(block + ALC_RING_CTRL, 32'h0);
+    env.axil.write(block + ALC_RING_SIZE, 32'(env.ring_log2[3]));
+    env.ring_prod[3] = 0;
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+
+    // one job sets one busy bit
+    env.submit(long_job(1, large_n), 0);
+    poll(ALC_REG_STATUS, 32'h2, 32'h2, 4000, data);
+    env.axil.read(ALC_REG_CORE_BUSY, data);
+    if ($countones(data) != 1) tb_error($sformatf("CORE_BUSY reads %h with one job", data));
+    env.wait_idle();
+
     // every core reports its job
     for (int j = 0; j < env.num_cores; j++) env.submit(long_job(1, large_n), 0);
     poll(ALC_REG_CORE_BUSY, 32'hFFFF, 32'((1 << env.num_cores) - 1), 4000, data);
@@ -847,6 +917,7 @@
     env.axil.write(block + ALC_RING_CTRL, 32'h3);
     env.wait_cycles(3000);
     env.axil.read_check(block + ALC_RING_CTRL, 32'h2, 32'h2);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h4, 32'h5);
     env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h0, 32'h10);
     env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h1);
     poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 2000, data);
