@@ -1161,6 +1161,8 @@ class tb_tests;
       "regs_ring": test_regs_ring();
       "regs_reset": test_regs_reset();
       "regs_tables": test_regs_tables();
+      "regs_wdog": test_regs_wdog();
+      "regs_small_rings": test_regs_small_rings();
       "full": test_full();
       "perf_tput": test_perf_tput();
       "perf_tput_rep2": test_perf_tput(2);

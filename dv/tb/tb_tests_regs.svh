@@ -499,6 +499,7 @@
     tb_job       first_error;
     logic [31:0] data;
     logic [15:0] block;
+    logic [31:0] cwerr_tag;
     int          tries;
     prof = new();
     prof.set_dvb_rcs(48);
@@ -633,11 +634,15 @@
     block = ring_reg(1, 0);
     env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
     env.mem.err_write.push_back(env.cring_region);
-    job = short_job();
-    env.submit(job, 1);
+    for (int j = 0; j < 3; j++) begin
+      job           = short_job();
+      job.may_abort = 1'b1;
+      env.submit(job, 1);
+    end
     poll(ALC_REG_CWERR_SLOT, 32'h8000_0000, 32'h8000_0000, 2000, data);
     env.mem.err_write.delete();
     env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h8000_0000 | 32'(env.cring_cons), 32'h8000_FFFF);
+    env.axil.read(ALC_REG_CWERR_TAG, cwerr_tag);
     env.axil.write_raw(ALC_REG_CWERR_SLOT, 32'h8000_0000, 4'b0111, tries);
     env.axil.write(block + ALC_RING_CTRL, 32'h3);
     env.wait_cycles(2000);
@@ -649,6 +654,10 @@
     poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 400, data);
     env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h21, 32'h21);
     env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h0, 32'h8000_0000);
+    data = env.mem.peek32(env.cring_base + 16 * env.cring_cons);
+    if (data != cwerr_tag) tb_error($sformatf("retried record holds tag %h, not %h", data, cwerr_tag));
+    data = env.mem.peek32(env.cring_base + 16 * env.cring_cons + 4);
+    if (data[7:0] == ALC_ST_ABORTED) tb_error("record handed over before the abort ends ABORTED");
     env.drain_records();
     env.axil.read(block + ALC_RING_CONS, data);
     env.ring_prod[1] = int'(data[15:0]);
@@ -892,6 +901,45 @@
     env.wait_idle();
     jobs.delete();
 
+    // An abort waits for the descriptor reads of its ring, whose data is
+    // then dropped.
+    block      = ring_reg(2, 0);
+    first_slot = env.ring_prod[2];
+    stop_consumer();
+    env.axil.read(ALC_REG_IRQ_STATUS, data);
+    env.axil.write(ALC_REG_IRQ_STATUS, data);
+    env.mem.set_fixed(3000);
+    for (int j = 0; j < 2; j++) begin
+      jobs.push_back(short_job());
+      env.submit(jobs[$], 2);
+    end
+    poll(block + ALC_RING_STATUS, 32'h8, 32'h8, 400, data);
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    env.wait_cycles(500);
+    env.axil.read_check(block + ALC_RING_CTRL, 32'h2, 32'h2);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'hC, 32'hD);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h0, 32'h40);
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 1000, data);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h0, 32'hD);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h40, 32'h40);
+    env.axil.read(block + ALC_RING_CONS, data);
+    cons   = int'(data[15:0]);
+    passed = (cons - first_slot) & ((1 << env.ring_log2[2]) - 1);
+    if (passed != 0) tb_error($sformatf("CONS passed %0d descriptors read after the abort", passed));
+    foreach (jobs[j]) if (j >= passed) env.sb.forget(jobs[j]);
+    restore_memory();
+    env.wait_cycles(500);
+    env.drain_records();
+    env.ring_prod[2] = cons;
+    env.ring_doorbell(2);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    fork
+      env.consumer();
+    join_none
+    env.submit(short_job(), 2);
+    env.wait_idle();
+    jobs.delete();
+
     // A disabled completion ring holds every record, and the abort of a
     // ring waits for them.
     block = ring_reg(0, 0);
@@ -1126,4 +1174,87 @@
     env.wait_cycles(200);
     env.axil.delay_pct = 30;
     tb_info($sformatf("%0d table access rounds beside the jobs", accesses));
+  endtask
+
+  // ==========================================================================
+  // Watchdog at small limits
+  // ==========================================================================
+
+  // Four iterations of N = 48 decode for far longer than the largest limit,
+  // so every job must end with TIMEOUT, whatever step it is in.
+  task test_regs_wdog();
+    tb_profile prof;
+    int        limits[7] = '{1, 2, 3, 8, 40, 200, 500};
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    foreach (limits[i]) begin
+      env.axil.write(ALC_REG_WDOG_LIMIT, 32'(limits[i]));
+      for (int j = 0; j < 2 * env.num_cores; j++) begin
+        tb_job job;
+        job            = env.new_job(0, 48);
+        env.randomize_job(job);
+        job.iterations = 4;
+        job.es_mode    = ALC_ES_OFF;
+        env.prepare(job);
+        job.inject = ALC_ST_TIMEOUT;
+        env.submit(job, j % ALC_NUM_RINGS);
+      end
+      env.wait_idle(200_000);
+    end
+
+    // every core decodes again once the watchdog is off
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0);
+    for (int j = 0; j < 4 * env.num_cores; j++) begin
+      tb_job job;
+      job = env.new_job(0, 48);
+      env.randomize_job(job);
+      env.prepare(job);
+      env.submit(job, j % ALC_NUM_RINGS);
+    end
+    env.wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Rings of one usable entry
+  // ==========================================================================
+
+  task test_regs_small_rings();
+    tb_profile   prof;
+    logic [31:0] prod;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    stop_consumer();
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h0);
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_SIZE, 32'h1);
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h1);
+    env.cring_log2 = 1;
+    env.cring_cons = 0;
+    env.axil.write(ring_reg(0, ALC_RING_CTRL), 32'h0);
+    env.axil.write(ring_reg(0, ALC_RING_SIZE), 32'h1);
+    env.axil.write(ring_reg(0, ALC_RING_CTRL), 32'h1);
+    env.ring_log2[0] = 1;
+    env.ring_prod[0] = 0;
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h0, 32'h1);
+
+    // one record fills the completion ring, and the next one waits
+    env.submit(short_job(), 0);
+    wait_records(1);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h1, 32'h1);
+    env.submit(short_job(), 1);
+    env.wait_cycles(4000);
+    env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    if (prod[15:0] != 16'((env.cring_cons + 1) & 1)) begin
+      tb_error($sformatf("completion PROD %0d passes a full ring", prod[15:0]));
+    end
+    env.drain_records();
+    wait_records(1);
+    env.drain_records();
+
+    fork
+      env.consumer();
+    join_none
+    for (int j = 0; j < 6 * env.num_cores; j++) env.submit(short_job(), j % 2);
+    env.wait_idle();
   endtask
