@@ -1163,6 +1163,7 @@ class tb_tests;
       "regs_tables": test_regs_tables();
       "regs_wdog": test_regs_wdog();
       "regs_small_rings": test_regs_small_rings();
+      "regs_doorbell": test_regs_doorbell();
       "full": test_full();
       "perf_tput": test_perf_tput();
       "perf_tput_rep2": test_perf_tput(2);

@@ -303,6 +303,36 @@
     end
   endtask
 
+  // Writes issued back to back with BREADY high, responses in issue order
+  task stream_writes(input logic [15:0] addrs[$], input logic [31:0] values[$],
+                     input logic [3:0] strobes[$], output int resps[$]);
+    resps.delete();
+    env.axil.vif.bready <= 1'b1;
+    fork
+      foreach (addrs[i]) env.axil.send_aw(addrs[i]);
+      foreach (values[i]) env.axil.send_w(values[i], strobes[i]);
+      for (int i = 0; i < addrs.size(); i++) begin
+        int waited;
+        waited = 0;
+        do begin
+          @(posedge cif.clk_i);
+          waited++;
+        end while (!env.axil.vif.bvalid && waited < 400);
+        resps.push_back(env.axil.vif.bvalid ? int'(env.axil.vif.bresp) : -1);
+      end
+    join
+    env.axil.vif.bready <= 1'b0;
+  endtask
+
+  task expect_resps(int resps[$], int expected[$], string what);
+    foreach (expected[i]) begin
+      if (i >= resps.size() || resps[i] != expected[i]) begin
+        tb_error($sformatf("%s: response %0d is %0d, expected %0d", what, i,
+                           (i < resps.size()) ? resps[i] : -1, expected[i]));
+      end
+    end
+  endtask
+
   task test_regs_axil();
     logic [31:0] data;
     logic [31:0] first;
@@ -311,7 +341,10 @@
     int          order_seen[2];
     logic [15:0] poly;
     logic [15:0] init;
+    logic [15:0] lane_targets[4];
     poly = prof_reg(7, ALC_PROF_CRC_POLY);
+    lane_targets = '{ALC_REG_WDOG_LIMIT, poly, prof_reg(6, ALC_PROF_CIRC_ROW0),
+                     prof_reg(6, ALC_PROF_SCALE0)};
     init = prof_reg(7, ALC_PROF_CRC_INIT);
     stop_consumer();
     env.axil.lock.get();
@@ -474,6 +507,61 @@
     env.axil.vif.rready <= 1'b0;
     env.wait_cycles(4);
     if (env.axil.vif.bvalid || env.axil.vif.rvalid) tb_error("response left over after streaming");
+
+    // Byte lanes streamed into one word, read back in the cycle after the
+    // last response
+    foreach (lane_targets[t]) begin
+      logic [15:0] addrs[$];
+      logic [31:0] values[$];
+      logic [3:0]  strobes[$];
+      int          resps[$];
+      logic [31:0] mask;
+      mask = (lane_targets[t] >= ALC_REG_PROFILE_BASE) ?
+             prof_field_mask(lane_targets[t] & 16'h01FF) : 32'hFFFF_FFFF;
+      addrs   = '{lane_targets[t]};
+      values  = '{32'h0};
+      strobes = '{4'hF};
+      for (int lane = 0; lane < 4; lane++) begin
+        addrs.push_back(lane_targets[t]);
+        values.push_back(32'h9A7B_5C3D);
+        strobes.push_back(4'(1 << lane));
+      end
+      stream_writes(addrs, values, strobes, resps);
+      expect_resps(resps, '{0, 0, 0, 0, 0}, "byte lanes streamed");
+      env.axil.send_ar(lane_targets[t]);
+      env.axil.take_r(data, resp);
+      if ((data & mask) != (32'h9A7B_5C3D & mask)) begin
+        tb_error($sformatf("%h reads %h after streamed byte lanes", lane_targets[t], data));
+      end
+    end
+
+    // A table or ring write right behind the enable is refused, and one
+    // right behind the disable is taken.
+    begin
+      logic [15:0] code;
+      logic [15:0] size;
+      int          resps[$];
+      code = prof_reg(6, ALC_PROF_CODE);
+      size = ring_reg(3, ALC_RING_SIZE);
+      stream_writes('{prof_reg(6, ALC_PROF_CTRL), code, code}, '{32'h1, 32'h11, 32'h22},
+                    '{4'hF, 4'hF, 4'hF}, resps);
+      expect_resps(resps, '{0, 2, 2}, "table writes behind the enable");
+      stream_writes('{prof_reg(6, ALC_PROF_CTRL), code}, '{32'h0, 32'h33}, '{4'hF, 4'hF}, resps);
+      expect_resps(resps, '{0, 0}, "table write behind the disable");
+      env.axil.send_ar(code);
+      env.axil.take_r(data, resp);
+      if (data[7:0] != 8'h33) tb_error($sformatf("CODE reads %h after the disable", data));
+      stream_writes('{ring_reg(3, ALC_RING_CTRL), size, ring_reg(3, ALC_RING_CTRL), size},
+                    '{32'h0, 32'h3, 32'h1, 32'h5}, '{4'hF, 4'hF, 4'hF, 4'hF}, resps);
+      expect_resps(resps, '{0, 0, 0, 2}, "ring SIZE writes behind CTRL");
+      env.axil.send_ar(size);
+      env.axil.take_r(data, resp);
+      if (data[3:0] != 4'h3) tb_error($sformatf("ring 3 SIZE reads %h", data));
+      stream_writes('{ring_reg(3, ALC_RING_CTRL), size, ring_reg(3, ALC_RING_CTRL)},
+                    '{32'h0, 32'(env.ring_log2[3]), 32'h1}, '{4'hF, 4'hF, 4'hF}, resps);
+      expect_resps(resps, '{0, 0, 0}, "ring 3 restored");
+      env.ring_prod[3] = 0;
+    end
 
     env.axil.lock.put();
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0);
@@ -1257,4 +1345,87 @@
     join_none
     for (int j = 0; j < 6 * env.num_cores; j++) env.submit(short_job(), j % 2);
     env.wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Doorbells and enables racing the descriptor fetch
+  // ==========================================================================
+
+  task test_regs_doorbell();
+    tb_profile   prof;
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    logic [3:0]  strobes[$];
+    int          resps[$];
+    int          expected[$];
+    int          first_slot;
+    int          descriptor_bytes;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+
+    // PROD stepped by one on every write, each value written up to three
+    // times, with no gap between the writes
+    for (int round = 0; round < 3; round++) begin
+      logic [15:0] block;
+      block      = ring_reg(2, 0);
+      first_slot = env.ring_prod[2];
+      for (int j = 0; j < 15; j++) env.submit(short_job(), 2, 1'b0);
+      addrs.delete();
+      values.delete();
+      strobes.delete();
+      expected.delete();
+      for (int j = 1; j <= 15; j++) begin
+        for (int repeat_count = $urandom_range(3, 1); repeat_count > 0; repeat_count--) begin
+          addrs.push_back(block + ALC_RING_PROD);
+          values.push_back(32'((first_slot + j) & 15));
+          strobes.push_back(4'hF);
+          expected.push_back(0);
+        end
+      end
+      env.axil.lock.get();
+      stream_writes(addrs, values, strobes, resps);
+      env.axil.lock.put();
+      expect_resps(resps, expected, "doorbell stream");
+      env.wait_idle();
+    end
+
+    // Ring 1 disabled and enabled again while its descriptors are read. The
+    // data of reads issued before a disable is dropped and read again.
+    descriptor_bytes = env.ring_region[1].read_bytes;
+    for (int round = 0; round < 8; round++) begin
+      logic [15:0] block;
+      block = ring_reg(1, 0);
+      if (round >= 4) env.mem.set_random(70, 20, 400);
+      for (int j = 0; j < 15; j++) env.submit(short_job(), 1, 1'b0);
+      addrs    = '{block + ALC_RING_PROD};
+      values   = '{32'(env.ring_prod[1])};
+      strobes  = '{4'hF};
+      expected = '{0};
+      for (int toggle = 0; toggle < 2 + round % 3; toggle++) begin
+        addrs.push_back(block + ALC_RING_CTRL);
+        values.push_back(32'h0);
+        addrs.push_back(block + ALC_RING_CTRL);
+        values.push_back(32'h1);
+        strobes.push_back(4'hF);
+        strobes.push_back(4'hF);
+        expected.push_back(0);
+        expected.push_back(0);
+      end
+      env.axil.lock.get();
+      if (round % 2 == 1) env.wait_cycles($urandom_range(40, 4));
+      stream_writes(addrs[0:0], values[0:0], strobes[0:0], resps);
+      expect_resps(resps, '{0}, "doorbell before the toggles");
+      env.wait_cycles($urandom_range(30, 0));
+      for (int i = 1; i < addrs.size(); i++) begin
+        stream_writes(addrs[i:i], values[i:i], strobes[i:i], resps);
+        expect_resps(resps, '{0}, "ring enable toggle");
+        env.wait_cycles($urandom_range(round * 8, 0));
+      end
+      env.axil.lock.put();
+      env.wait_idle();
+    end
+    restore_memory();
+    tb_info($sformatf("%0d descriptor reads for 120 descriptors across the enable toggles",
+                      (env.ring_region[1].read_bytes - descriptor_bytes) / 64));
   endtask
