@@ -860,6 +860,7 @@
       if (j != 0) jobs[$].inject = ALC_ST_ABORTED;
       env.submit(jobs[$], 3);
     end
+    for (int j = 0; j < 2; j++) env.submit(short_job(), 0);
     env.wait_cycles(3000);
     if (env.sb.jobs.exists(jobs[0].tag)) tb_info("rejected descriptor without a record under hold");
     env.axil.write(block + ALC_RING_CTRL, 32'h3);
@@ -879,6 +880,27 @@
     env.ring_prod[3] = cons;
     env.ring_doorbell(3);
     env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    jobs.delete();
+
+    // DISPATCH_HOLD set while a job decodes lets that job finish
+    env.wait_idle();
+    jobs.push_back(long_job(1, large_n));
+    env.submit(jobs[$], 0);
+    poll(ALC_REG_STATUS, 32'h2, 32'h2, 4000, data);
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    jobs.push_back(short_job());
+    env.submit(jobs[$], 1);
+    waited = 0;
+    while (env.sb.jobs.exists(jobs[0].tag) && waited < 200_000) begin
+      env.wait_cycles(256);
+      waited += 256;
+    end
+    if (env.sb.jobs.exists(jobs[0].tag)) tb_error("job dispatched before the hold has no record");
+    if (jobs[1].first_mon >= 0 || jobs[1].llr_region[0].read_bytes != 0) begin
+      tb_error("job started under DISPATCH_HOLD");
+    end
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    env.wait_idle();
     jobs.delete();
 
     // a ring of SIZE 0 fetches nothing
@@ -1428,4 +1450,63 @@
     restore_memory();
     tb_info($sformatf("%0d descriptor reads for 120 descriptors across the enable toggles",
                       (env.ring_region[1].read_bytes - descriptor_bytes) / 64));
+  endtask
+
+  // ==========================================================================
+  // Descriptor read errors with more descriptors behind
+  // ==========================================================================
+
+  // The first failed descriptor halts the ring, and the data of the reads
+  // behind it is dropped. The ring is then disabled or aborted.
+  task test_regs_desc_halt();
+    tb_profile   prof;
+    tb_job       jobs[$];
+    logic [15:0] block;
+    logic [31:0] data;
+    int          first_slot;
+    int          waited;
+    prof = new();
+    prof.set_dvb_rcs(48);
+    env.program_profile(0, prof);
+    block = ring_reg(3, 0);
+    for (int round = 0; round < 4; round++) begin
+      first_slot = env.ring_prod[3];
+      env.mem.err_read.push_back(env.ring_region[3]);
+      for (int j = 0; j < 3; j++) begin
+        jobs.push_back(short_job());
+        if (j == 0) jobs[$].inject = ALC_ST_DESC_READ_ERR;
+        env.submit(jobs[$], 3, j == 2);
+      end
+      env.submit(short_job(), 0);
+      poll(block + ALC_RING_STATUS, 32'h2, 32'h2, 2000, data);
+      waited = 0;
+      while (env.sb.jobs.exists(jobs[0].tag) && waited < 20_000) begin
+        env.wait_cycles(64);
+        waited += 64;
+      end
+      env.wait_cycles(2000);
+      env.axil.read_check(block + ALC_RING_CONS, 32'((first_slot + 1) & 15), 32'hFFFF);
+      env.axil.read_check(block + ALC_RING_STATUS, 32'h2, 32'hA);
+      for (int j = 1; j < 3; j++) begin
+        if (!env.sb.jobs.exists(jobs[j].tag) || jobs[j].llr_region[0].read_bytes != 0) begin
+          tb_error($sformatf("slot %0d behind a failed descriptor was not dropped", jobs[j].slot));
+        end
+      end
+      env.mem.err_read.delete();
+
+      if (round % 2 == 0) begin
+        env.axil.write(block + ALC_RING_CTRL, 32'h0);
+        env.axil.read_check(block + ALC_RING_STATUS, 32'h0, 32'h2);
+        env.axil.write(block + ALC_RING_CTRL, 32'h1);
+      end else begin
+        env.axil.write(block + ALC_RING_CTRL, 32'h3);
+        poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 400, data);
+        for (int j = 1; j < 3; j++) env.sb.forget(jobs[j]);
+        env.ring_prod[3] = (first_slot + 1) & 15;
+        env.ring_doorbell(3);
+        env.axil.write(block + ALC_RING_CTRL, 32'h1);
+      end
+      env.wait_idle();
+      jobs.delete();
+    end
   endtask
