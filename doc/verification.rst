@@ -68,7 +68,9 @@ test-ram           alc_ram_tb behavioural and macro builds              Verilato
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
                    cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
                    abort_done, early_stop, regs_map, regs_axil,
-                   regs_irq, regs_ring, regs_reset, regs_tables
+                   regs_irq, regs_ring, regs_reset, regs_tables,
+                   regs_wdog, regs_small_rings, regs_doorbell,
+                   regs_desc_halt, regs_reject_order
 test-top           profile_swap, random, memstress                      4 cores with 512 couples
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
@@ -139,6 +141,14 @@ Dispatch hold, ring disable and busy      regs_ring
 flags
 Register transfers cut by a reset         regs_reset, reset
 Profile table access beside validation    regs_tables
+Watchdog limits of 1 to 500 cycles        regs_wdog
+Rings of one usable entry                 regs_small_rings
+Doorbells and ring enables racing the     regs_doorbell
+descriptor fetch
+Descriptor read error with descriptors    regs_desc_halt
+behind it
+Validation order with several causes,     regs_reject_order
+ignored addresses and reserved bits
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the

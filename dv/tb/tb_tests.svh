@@ -1165,6 +1165,7 @@ class tb_tests;
       "regs_small_rings": test_regs_small_rings();
       "regs_doorbell": test_regs_doorbell();
       "regs_desc_halt": test_regs_desc_halt();
+      "regs_reject_order": test_regs_reject_order();
       "full": test_full();
       "perf_tput": test_perf_tput();
       "perf_tput_rep2": test_perf_tput(2);

@@ -1510,3 +1510,81 @@
       jobs.delete();
     end
   endtask
+
+  // ==========================================================================
+  // Validation with several causes at once
+  // ==========================================================================
+
+  // Each descriptor draws up to three faults of its own on top of a profile
+  // that may carry one, and the first check that fails gives the status.
+  // Unused addresses and reserved bits are spoiled as well, and must be
+  // ignored.
+  task test_regs_reject_order();
+    tb_profile prof[ALC_NUM_PROFILES];
+    int        counts[int];
+    foreach (prof[p]) begin
+      prof[p] = new();
+      prof[p].set_dvb_rcs(48);
+    end
+    prof[1].mask_period[4] = 0;
+    prof[1].mask_period[5] = 40;
+    prof[2].crc_len        = 33;
+    prof[4].period         = 0;
+    prof[5].prologue       = 65;
+    prof[6].p0             = 48;
+    prof[7].circ_valid    &= ~(1 << (48 % 7));
+    for (int p = 0; p < ALC_NUM_PROFILES; p++) env.program_profile(p, prof[p], p != 3);
+
+    for (int j = 0; j < 160; j++) begin
+      tb_job       job;
+      logic [15:0] block;
+      longint unsigned slot_addr;
+      int          faults;
+      int          r;
+      job            = env.new_job((j % 4 == 0) ? 0 : $urandom_range(7, 0), 48);
+      env.randomize_job(job);
+      job.iterations = $urandom_range(2, 1);
+      faults         = (j % 4 == 0) ? 0 : $urandom_range(3, 1);
+      for (int f = 0; f < faults; f++) begin
+        case ($urandom_range(11, 0))
+          0: job.n_couples = ($urandom_range(1, 0) == 1) ? 47 : env.max_couples + 1;
+          1: job.mask = $urandom_range(7, 6);
+          2: job.mask = $urandom_range(5, 4);
+          3: job.iterations = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(31, 17);
+          4: job.replicas = ($urandom_range(1, 0) == 1) ? 0 : $urandom_range(7, 5);
+          5: job.llr_width = ($urandom_range(1, 0) == 1) ? $urandom_range(3, 0)
+                                                         : $urandom_range(15, 9);
+          6: job.reenc_mode = 3;
+          7: job.es_mode = $urandom_range(3, 2);
+          8: job.dec_offset = 4 * $urandom_range(3, 1);
+          9: job.llr_offset = 64'd1 << env.address_width;
+          10: job.llr_offset = 8;
+          default: begin
+            job.reenc_mode = $urandom_range(2, 1);
+            job.es_mode    = ALC_ES_OFF;
+          end
+        endcase
+      end
+      if (job.es_mode >= ALC_ES_CRC && faults == 0) job.es_mode = ALC_ES_STABLE;
+      env.prepare(job);
+
+      // unused addresses, then reserved descriptor bits
+      r = job.replicas;
+      for (int u = (r < 0) ? 0 : r; u < ALC_MAX_REPLICAS; u++) job.llr_addr[u] = 64'h3 + 16 * u;
+      if (job.reenc_mode == ALC_REENC_OFF) job.code_addr = 64'hFFFF_FFFF_FFFF_FFF5;
+      r = $urandom_range(ALC_NUM_RINGS - 1, 0);
+      slot_addr = env.ring_base[r] + 64 * env.ring_prod[r];
+      env.submit(job, r, 1'b0);
+      env.mem.poke32(slot_addr, env.mem.peek32(slot_addr) |
+                     ($urandom() & 32'hF808_8000));
+      env.mem.poke32(slot_addr + 4, env.mem.peek32(slot_addr + 4) |
+                     ($urandom() & 32'hFFFF_8000));
+      env.mem.poke32(slot_addr + 12, $urandom());
+      env.ring_doorbell(r);
+      if (!counts.exists(job.exp_status)) counts[job.exp_status] = 0;
+      counts[job.exp_status]++;
+      if (j % 16 == 15) env.wait_idle();
+    end
+    env.wait_idle();
+    foreach (counts[status]) tb_info($sformatf("status %02h: %0d descriptors", status, counts[status]));
+  endtask
