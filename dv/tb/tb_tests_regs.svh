@@ -588,6 +588,7 @@
     logic [31:0] data;
     logic [15:0] block;
     logic [31:0] cwerr_tag;
+    int          resp;
     int          tries;
     prof = new();
     prof.set_dvb_rcs(48);
@@ -731,7 +732,7 @@
     env.mem.err_write.delete();
     env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h8000_0000 | 32'(env.cring_cons), 32'h8000_FFFF);
     env.axil.read(ALC_REG_CWERR_TAG, cwerr_tag);
-    env.axil.write_raw(ALC_REG_CWERR_SLOT, 32'h8000_0000, 4'b0111, tries);
+    env.axil.write_raw(ALC_REG_CWERR_SLOT, 32'h8000_0000, 4'b0111, resp);
     env.axil.write(block + ALC_RING_CTRL, 32'h3);
     env.wait_cycles(2000);
     env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h8000_0000, 32'h8000_0000);
@@ -743,7 +744,9 @@
     env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h21, 32'h21);
     env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h0, 32'h8000_0000);
     data = env.mem.peek32(env.cring_base + 16 * env.cring_cons);
-    if (data != cwerr_tag) tb_error($sformatf("retried record holds tag %h, not %h", data, cwerr_tag));
+    if (data != cwerr_tag) begin
+      tb_error($sformatf("retried record holds tag %h, not %h", data, cwerr_tag));
+    end
     data = env.mem.peek32(env.cring_base + 16 * env.cring_cons + 4);
     if (data[7:0] == ALC_ST_ABORTED) tb_error("record handed over before the abort ends ABORTED");
     env.drain_records();
@@ -1035,7 +1038,9 @@
     env.axil.read(block + ALC_RING_CONS, data);
     cons   = int'(data[15:0]);
     passed = (cons - first_slot) & ((1 << env.ring_log2[2]) - 1);
-    if (passed != 0) tb_error($sformatf("CONS passed %0d descriptors read after the abort", passed));
+    if (passed != 0) begin
+      tb_error($sformatf("CONS passed %0d descriptors read after the abort", passed));
+    end
     foreach (jobs[j]) if (j >= passed) env.sb.forget(jobs[j]);
     restore_memory();
     env.wait_cycles(500);
@@ -1257,7 +1262,8 @@
         logic [31:0] value;
         p = $urandom_range(1, 0);
         i = $urandom_range(offsets0.size() - 1, 0);
-        env.axil.read_check(prof_reg(p, p ? offsets1[i] : offsets0[i]), p ? values1[i] : values0[i]);
+        env.axil.read_check(prof_reg(p, p ? offsets1[i] : offsets0[i]),
+                            p ? values1[i] : values0[i]);
         env.axil.write(prof_reg(p, p ? offsets1[i] : offsets0[i]), 32'h5A5A_5A5A, 2);
         offset = offsets0[$urandom_range(offsets0.size() - 1, 0)];
         value  = $urandom();
@@ -1586,5 +1592,7 @@
       if (j % 16 == 15) env.wait_idle();
     end
     env.wait_idle();
-    foreach (counts[status]) tb_info($sformatf("status %02h: %0d descriptors", status, counts[status]));
+    foreach (counts[status]) begin
+      tb_info($sformatf("status %02h: %0d descriptors", status, counts[status]));
+    end
   endtask
