@@ -266,6 +266,12 @@ offsets return SLVERR.
      -
      -
 
+Bits that section 5 does not name are reserved. They read as zero and ignore
+writes, except in the profile table words (section 5.5). Those are RAM words
+that return all 32 bits as last written, and the block ignores their reserved
+bits, which software writes as zero. An accepted write takes effect in the
+cycle in which its BVALID rises.
+
 5.2 Global registers
 --------------------
 
@@ -372,7 +378,46 @@ The fields of the global registers are as follows.
      - bit c is set while core c holds a job
 
 The first error capture takes the first record with a status of 0x10 or
-above. NOT_CONVERGED is not an error.
+above. NOT_CONVERGED is not an error. Only ERR_STATUS.VALID acts on a write.
+Writes to OVERFLOW and CODE have no effect, and CODE, ERR_INFO and ERR_TAG
+keep the captured record after VALID is cleared until the next capture.
+
+A write to CWERR_SLOT returns OKAY. It clears PENDING and retries the record
+only when PENDING is set and the write carries a 1 in bit 31 with WSTRB[3]
+set. Any other write to CWERR_SLOT has no effect.
+
+irq_o is formed from IRQ_STATUS and IRQ_ENABLE without a register, so a write
+to either register changes irq_o in the cycle in which its BVALID rises. An
+event sets its IRQ_STATUS bit, and irq_o with it when the bit is enabled, in
+the cycle given below, counted from cycle t of the event. A write response on
+the AXI4 manager port is taken in the cycle in which BVALID and BREADY are
+both high.
+
+.. list-table:: Interrupt latency
+   :header-rows: 1
+
+   * - bit
+     - event in cycle t
+     - IRQ_STATUS and irq_o set in cycle
+   * - RECORD, JOB_ERR
+     - the write response of a record is taken with BRESP OKAY
+     - t + 3
+   * - CWRITE_ERR
+     - the write response of a record is taken with another BRESP
+     - t + 3
+   * - ABORT_DONE
+     - the write response of the last record of the aborting ring is taken, and no descriptor read of the ring is outstanding
+     - t + 4
+   * - ABORT_DONE
+     - BVALID rises for the CTRL write that requests the abort, and the ring has no descriptor read outstanding and no passed descriptor without a written record
+     - t + 2
+   * - RING_HALT
+     - STATUS.HALTED of the ring is set
+     - t + 1
+
+The completion ring's PROD advances in cycle t + 2 of a RECORD event. The
+error capture, CWERR_SLOT and, for ABORT_DONE, the ring's CTRL change in the
+same cycle as IRQ_STATUS.
 
 5.3 Descriptor rings
 --------------------
@@ -385,40 +430,50 @@ Each descriptor ring has the registers below, at the ring's base offset.
    * - offset
      - name
      - access
+     - reset
      - bits and meaning
    * - 0x00
      - BASE_LO
      - RW
+     - 0
      - 31:6 base address bits 31:6, bits 5:0 read as zero
    * - 0x04
      - BASE_HI
      - RW
+     - 0
      - 15:0 base address bits 47:32
    * - 0x08
      - SIZE
      - RW
+     - 0
      - 3:0 log2 of the number of entries, 1 to 15
    * - 0x0C
      - PROD
      - RW
+     - 0
      - 15:0 producer index (doorbell)
    * - 0x10
      - CONS
      - RO
+     - 0
      - 15:0 consumer index
    * - 0x14
      - CTRL
      - RW
+     - 0
      - 0 ENABLE, 1 ABORT (write 1 to request, reads 1 until done)
    * - 0x18
      - STATUS
      - RO
+     - 0
      - 0 ACTIVE, 1 HALTED, 2 ABORT_BUSY, 3 READS_PENDING
 
 Descriptor ``i`` of a ring is at ``BASE + 64 i``. Software writes descriptors,
 then writes PROD with the index after the last one. The ring is empty when
 CONS equals PROD, and software keeps at most ``2^SIZE - 1`` descriptors in
-it. Indices count modulo ``2^SIZE``.
+it. Indices count modulo ``2^SIZE``. PROD holds bits 15:0 as written, also
+at ``2^SIZE`` or above, and the block uses it modulo ``2^SIZE``. CONS always
+reads below ``2^SIZE``.
 
 Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or has descriptor
 reads outstanding returns SLVERR and changes nothing. An accepted write to
@@ -441,6 +496,10 @@ at most two jobs of higher-numbered rings are dispatched before it, both
 fetched before it. Records of one ring may therefore complete out of ring
 order.
 
+At most two validated jobs wait for dispatch. While two wait, because
+DISPATCH_HOLD is set or no core has a free half, validation takes no further
+descriptor, and the fetched descriptors behind them stay unvalidated.
+
 5.4 Completion ring
 -------------------
 
@@ -452,41 +511,50 @@ The completion ring has the registers below, at offset 0x0180.
    * - offset
      - name
      - access
+     - reset
      - bits and meaning
    * - 0x00
      - BASE_LO
      - RW
+     - 0
      - 31:4 base address bits 31:4, bits 3:0 read as zero
    * - 0x04
      - BASE_HI
      - RW
+     - 0
      - 15:0 base address bits 47:32
    * - 0x08
      - SIZE
      - RW
+     - 0
      - 3:0 log2 of the number of entries, 1 to 15
    * - 0x0C
      - PROD
      - RO
+     - 0
      - 15:0 producer index
    * - 0x10
      - CONS
      - RW
+     - 0
      - 15:0 consumer index, written by software after reading records
    * - 0x14
      - CTRL
      - RW
+     - 0
      - 0 ENABLE
    * - 0x18
      - STATUS
      - RO
+     - 0x1
      - 0 FULL (reads 1 while SIZE is 0)
 
 Record ``i`` is at ``BASE + 16 i``. The ring is full when PROD + 1 equals
-CONS modulo ``2^SIZE``. Records are written only while the ring is enabled
-and not full, and otherwise wait in order. The block writes the record at
-PROD, waits for its write response, then advances PROD and sets
-IRQ_STATUS.RECORD. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled
+CONS modulo ``2^SIZE``. CONS holds bits 15:0 as written and is used modulo
+``2^SIZE``, and PROD always reads below ``2^SIZE``. Records are written only
+while the ring is enabled and not full, and otherwise wait in order. The
+block writes the record at PROD, waits for its write response, then advances
+PROD and sets IRQ_STATUS.RECORD. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled
 returns SLVERR and changes nothing, and an accepted write to SIZE sets PROD
 and CONS to 0.
 
@@ -500,56 +568,70 @@ A profile holds one code. Its registers sit at ``0x1000 + 0x200 p``.
 
    * - offset
      - name
+     - reset
      - bits and meaning
    * - 0x000
      - CTRL
+     - 0
      - 0 ENABLE (RW at any time)
    * - 0x004
      - STATUS
+     - 0
      - RO: 0 ENABLED, 1 LOCKED (enabled or referenced), 15:8 REFS (references held)
    * - 0x008
      - CODE
+     - none
      - 2:0 FB_TAPS, 7:4 Y_TAPS, 11:8 W_TAPS, 14:12 PERIOD, 16 SWAP_EN, 17 WINDOW64, 30:24 PROLOGUE
    * - 0x00C
      - P0
+     - none
      - 10:0
    * - 0x010 + 4 r
      - Q0 to Q3
+     - none
      - 10:0
    * - 0x020
      - CRC_POLY
+     - none
      - 31:0
    * - 0x024
      - CRC_INIT
+     - none
      - 31:0
    * - 0x028
      - CRC_LEN
+     - none
      - 5:0, 0 disables the CRC
    * - 0x030
      - CIRC_VALID
+     - none
      - 6:0, bit r marks row r valid
    * - 0x040 + 4 r
      - CIRC_ROW0 to CIRC_ROW6
+     - none
      - entry s (0 to 7) in bits 3s+2:3s
    * - 0x060 + 4 i
      - SCALE0 to SCALE3
+     - none
      - entry 4i + e (0 to 15) in bits 8e+4:8e, in 1/16 steps
    * - 0x080 + 0x20 m
      - MASK m PERIOD (m = 0 to 5)
+     - none
      - 5:0, 1 to 32
    * - 0x084 + 0x20 m + 4 s
      - MASK m PATTERN s (s = 0 to 5: A, B, Y1, W1, Y2, W2)
+     - none
      - bit f set transmits stream s at phase f
 
 The taps, period, window and prologue fields have the meaning given in the
 decoder specification. WINDOW64 selects W = 64 (else 32). SCALE entry ``i``
 scales both half-iterations of iteration ``i``.
 
-Offsets 0x008 to 0x13C hold the tables, and reads of them are allowed at any
-time. A write to a table word while the profile is LOCKED returns SLVERR and
-changes nothing. CTRL.ENABLE may be written at any time. Clearing it makes
-every later validation reject the profile with PROFILE_DISABLED, and the
-tables unlock once REFS reaches zero. Offsets inside the block that are not
+Offsets 0x008 to 0x13C hold the tables, which have no reset value (section
+4), and reads of them are allowed at any time. A write to a table word while
+the profile is LOCKED returns SLVERR and changes nothing. CTRL.ENABLE may be
+written at any time. Clearing it makes every later validation reject the
+profile with PROFILE_DISABLED, and the tables unlock once REFS reaches zero. Offsets inside the block that are not
 listed return SLVERR.
 
 6. Descriptor
@@ -819,17 +901,19 @@ record at the same slot.
 9.3 Abort and watchdog
 ----------------------
 
-Writing 1 to a ring's CTRL.ABORT stops its fetches. Descriptors already
-passed by CONS and not yet dispatched complete with ABORTED. Jobs of that
-ring in the cores stop at their unit's next step boundary, let their
-outstanding memory transfers finish with the data discarded, and complete
-with ABORTED. The other half of each core is not disturbed. When the write
-response of the last record of the ring has returned and no descriptor read
-of it is outstanding, the ring is disabled, CTRL.ABORT reads 0 and
-IRQ_STATUS.ABORT_DONE of the ring is set. Every record of the ring is then in
-the completion ring below PROD. A full or disabled completion ring or a
-pending CWERR therefore delays ABORT_DONE. A descriptor already rejected by
-validation keeps its rejection status. Descriptors between CONS and PROD that
+Writing 1 to a ring's CTRL.ABORT stops its fetches. Every descriptor of the
+ring that CONS has passed and that has not been dispatched completes with
+ABORTED, including one that still waits for validation (section 5.3). A
+descriptor keeps its own status when validation rejected it before the abort,
+or when its read failed (DESC_READ_ERR). Jobs of that ring in the cores stop
+at their unit's next step boundary, let their outstanding memory transfers
+finish with the data discarded, and complete with ABORTED. The other half of
+each core is not disturbed. When the write response of the last record of
+the ring has returned and no descriptor read of it is outstanding, the ring
+is disabled, CTRL.ABORT reads 0 and IRQ_STATUS.ABORT_DONE of the ring is set.
+The disable also clears HALTED. Every record of the ring is then in the
+completion ring below PROD. A full or disabled completion ring or a pending
+CWERR therefore delays ABORT_DONE. Descriptors between CONS and PROD that
 were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.
 
