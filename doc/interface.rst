@@ -913,7 +913,11 @@ the ring has returned and no descriptor read of it is outstanding, the ring
 is disabled, CTRL.ABORT reads 0 and IRQ_STATUS.ABORT_DONE of the ring is set.
 The disable also clears HALTED. Every record of the ring is then in the
 completion ring below PROD. A full or disabled completion ring or a pending
-CWERR therefore delays ABORT_DONE. Descriptors between CONS and PROD that
+CWERR therefore delays ABORT_DONE. So does DISPATCH_HOLD, because the
+ring's passed descriptors are validated and recorded in ring order behind the
+jobs that wait for dispatch. When both wait places hold jobs of other rings,
+the abort completes only after DISPATCH_HOLD is cleared or a core takes one
+of them. Descriptors between CONS and PROD that
 were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.
 
