@@ -152,12 +152,13 @@ ignored addresses and reserved bits
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the
-interface specification. They check only the listed fields, because the
-value read from a reserved bit is not specified. A read that meets a write of
-the same register in one cycle may return either value, and regs_axil counts
-both outcomes. The abort under DISPATCH_HOLD in regs_ring places its rejected
-descriptor first in the ring, because the specification does not say
-whether validation goes on behind jobs that wait for dispatch.
+interface specification. They check only the listed fields. Reserved bits,
+index writes at 2^SIZE or above, the interrupt latencies of section 5.2 and
+the two wait places for dispatch were specified after these tests were
+written, and no test checks them yet. A read that meets a write of the same
+register in one cycle may return either value, and regs_axil counts both
+outcomes. The abort under DISPATCH_HOLD in regs_ring places its rejected
+descriptor first in the ring.
 
 4. Corner cases
 ===============
