@@ -18,7 +18,8 @@ module tb_derm;
   // Clock, reset and watchdog
   // ==========================================================================
 
-  localparam int unsigned CaseCycles = 400000;
+  localparam int unsigned CaseCycles     = 400000;
+  localparam int unsigned WatchdogCycles = 120000;
 
   logic clk;
   logic rst_n;
@@ -32,6 +33,10 @@ module tb_derm;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle >= WatchdogCycles) begin
+      $display("FAIL tb_derm: watchdog expired after %0d cycles", cycle);
+      $fatal(1);
+    end
   end
 
   // ==========================================================================
@@ -482,7 +487,7 @@ module tb_derm;
     run_case(300, 5, 1, patterns, 2, 8, 0, 0, "after_reset");
 
     if (errors == 0) begin
-      $display("PASS tb_derm");
+      $display("PASS tb_derm in %0d cycles", cycle);
       $finish;
     end else begin
       $display("FAIL tb_derm: %0d errors", errors);

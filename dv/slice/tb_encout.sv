@@ -36,10 +36,11 @@ module tb_encout;
   );
 
   // ==========================================================================
-  // Clock and reset
+  // Clock, reset and watchdog
   // ==========================================================================
 
-  localparam int unsigned CaseCycles = 200000;
+  localparam int unsigned CaseCycles     = 200000;
+  localparam int unsigned WatchdogCycles = 100000;
 
   logic clk;
   logic rst_n;
@@ -53,6 +54,10 @@ module tb_encout;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle >= WatchdogCycles) begin
+      $display("FAIL tb_encout: watchdog expired after %0d cycles", cycle);
+      $fatal(1);
+    end
   end
 
   // ==========================================================================
@@ -774,7 +779,7 @@ module tb_encout;
     run_case(752, 19, 376, 224, 600, 2, 2, 32, 10, 2, 0, ALC_ST_OK, "after_reset");
 
     if (errors == 0) begin
-      $display("PASS tb_encout");
+      $display("PASS tb_encout in %0d cycles", cycle);
       $finish;
     end else begin
       $display("FAIL tb_encout: %0d errors", errors);
