@@ -52,10 +52,20 @@ and every perf_latency run fails above 11,500 cycles. This was checked once
 on a copy of the testbench with both limits moved past the measured
 figures, where make perf-top failed on all five runs.
 
+make test-model also holds the register header to the package. A small
+Verilator program (dv/model/alc_regs_tb.sv) writes the register and ring
+offsets, the descriptor and record field positions and sizes, the status
+codes and the mode and stream values that rtl/alc_pkg.sv gives. A C program
+(dv/model/alc_regs_test.c) compiled with sw/alc_regs.h writes the same 161
+values from the header, and any difference fails the target. The fields inside registers (CONFIG, IRQ,
+ring CTRL and STATUS, profile CODE and the like) are decoded in alc_csr and
+are not in the package, so they are not compared.
+
 =================  ===================================================  ==========================
 Target             Tests                                                Build
 =================  ===================================================  ==========================
-test-model         alc_model_test, float_check.py, alc_dpi_tb           C model, Python, Verilator
+test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model, Python, Verilator
+                   sw/alc_regs.h against rtl/alc_pkg.sv
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
                    abort, large, cycles
