@@ -2,6 +2,8 @@
 // alc_rst_sync.sv : reset synchronizer wrapper
 // ============================================================================
 
+`include "alc_assert.svh"
+
 module alc_rst_sync #(
   parameter int unsigned STAGES = 2
 ) (
@@ -22,5 +24,9 @@ module alc_rst_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  // low at the first edge out of reset, then held
+  `ALC_ASSERT_IMPLY(a_rst_sync_release, !$past(rst_ni), !rst_no)
+  `ALC_ASSERT_NEXT(a_rst_sync_hold, rst_no, rst_no)
 
 endmodule
