@@ -18,7 +18,8 @@ a memory model with random latency, backpressure and injected SLVERR
 responses, and checks every completion record in a scoreboard. A bound
 monitor (tb_core_mon) compares every extrinsic and decision RAM write of
 every core with the model, so a mismatch is reported at the half-iteration
-where it appears.
+where it appears. The same monitor reports every job that a core takes at
+dispatch and every abort that reaches a core half.
 
 Unit testbenches exercise one block at a time with the model or a reference
 of their own:
@@ -150,20 +151,39 @@ Corner case                                    Test
 =============================================  ============================================
 N = 48 with a 64-couple prologue that wraps    core small (job dvb48_w64_lp64, window 64,
 more than once                                 prologue 64)
-Circulation entry invalid for N, rejected      reject (cause 5) and ctrl reject. The
-before any core is touched                     scoreboard sees the rejection record, but no
-                                               test checks that no core was started.
+Circulation entry invalid for N, rejected      reject (cause 5) and ctrl reject. A
+before any core is touched                     rejected job that a core takes at dispatch
+                                               fails the test.
 Full-scale replicas of opposite sign           tb_derm (opposite_full, opposite_w4)
 Fully punctured positions                      tb_derm (punctured_phase, nothing_sent)
-Abort mid-decode while the successor job       core abort, which aborts halves in DECODING
-sits in the core's other buffer half           and in READY behind a long job. No test
-                                               checks that the other half was occupied at
-                                               the moment of the abort.
+Abort mid-decode while the successor job       abort, which fails unless the core monitor
+sits in the core's other buffer half           counts such an abort with the successor of
+                                               another ring, and core abort, which aborts
+                                               halves in DECODING and in READY behind a
+                                               long job.
 Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first),
                                                and early_stop for the stability rule
 No convergence by the last half-iteration      core crc (crc_not_converged) and core small
                                                (stable_not_converged)
 =============================================  ============================================
+
+The core monitor hands every job that a core takes at dispatch to the
+scoreboard. The test fails when that job is expected to be rejected, or when
+no job with its tag is in flight, which is the case once the record of a
+rejected job has been written. In make test-top the reject test dispatched
+its 18 valid jobs and none of its 18 rejected ones. On a copy of the RTL in
+which validation ignored the circulation table, the reject test failed at
+the dispatch of its circulation case, before any LLR read or RAM write.
+
+The monitor also sees every rise of the abort input of a core half. It
+counts the rises on a DECODING half while the other half is LOADING or
+READY, and among them those in which the other half is not aborted as well.
+The abort test first aborts ring 1 while its jobs fill both halves of both
+cores. It then aborts ring 1 again while each core decodes a ring 1 job with
+a ring 0 job waiting in its other half. The ring 0 jobs must end with the
+record, extrinsics and decisions of the model, and the test fails unless the
+second count is at least 1. In make test-top the abort test counted 4 such
+aborts, 2 of them with the successor not aborted.
 
 5. Cover points
 ===============

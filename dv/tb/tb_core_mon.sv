@@ -1,28 +1,51 @@
 // ============================================================================
-// tb_core_mon.sv : extrinsic and decision write monitor of alc_core
+// tb_core_mon.sv : dispatch, abort and write monitor of alc_core
 // ============================================================================
 
 module tb_core_mon
   import alc_pkg::*;
 (
-  input logic                     clk_i,
-  input logic                     rst_ni,
-  input logic                     ext_we_i,
-  input logic [ALC_INDEX_W-1:0]   ext_addr_i,
-  input logic [3*ALC_LLR_W-1:0]   ext_data_i,
-  input logic                     dec_we_i,
-  input logic [ALC_INDEX_W-1:0]   dec_addr_i,
-  input logic [1:0]               dec_bits_i,
-  input logic [ALC_HALF_W-1:0]    half_iter_i,
-  input logic [ALC_TAG_W-1:0]     tag_i
+  input logic                                           clk_i,
+  input logic                                           rst_ni,
+  input logic                                           disp_valid_i,
+  input logic                                           disp_ready_i,
+  input alc_job_ctx_t                                   disp_ctx_i,
+  input logic         [1:0]                             abort_i,
+  input logic         [1:0][$bits(alc_half_state_e)-1:0] half_state_i,
+  input logic                                           ext_we_i,
+  input logic         [ALC_INDEX_W-1:0]                 ext_addr_i,
+  input logic         [3*ALC_LLR_W-1:0]                 ext_data_i,
+  input logic                                           dec_we_i,
+  input logic         [ALC_INDEX_W-1:0]                 dec_addr_i,
+  input logic         [1:0]                             dec_bits_i,
+  input logic         [ALC_HALF_W-1:0]                  half_iter_i,
+  input logic         [ALC_TAG_W-1:0]                   tag_i
 );
 
-  int core_id;
+  int         core_id;
+  logic [1:0] abort_q;
 
   initial core_id = tb_pkg::register_core($sformatf("%m"));
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_q <= '0;
+    else abort_q <= abort_i;
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      if (disp_valid_i && disp_ready_i) begin
+        tb_pkg::sb.core_start(core_id, disp_ctx_i.tag);
+      end
+
+      // abort edges, with the state of both halves
+      for (int half = 0; half < 2; half++) begin
+        if (abort_i[half] && !abort_q[half]) begin
+          tb_pkg::sb.core_abort(core_id, alc_half_state_e'(half_state_i[half]),
+                                alc_half_state_e'(half_state_i[1-half]), abort_i[1-half]);
+        end
+      end
+
       if (ext_we_i) begin
         tb_pkg::sb.ext_write(core_id, tag_i, int'(half_iter_i), int'(ext_addr_i),
                              int'(ext_data_i));

@@ -11,6 +11,9 @@ class tb_scoreboard;
   int          ext_checked;
   int          dec_checked;
   int          records;
+  int          starts;
+  int          successor_aborts;
+  int          successor_kept;
   int          mismatch_reports;
   bit          mon_enable;
 
@@ -52,6 +55,43 @@ class tb_scoreboard;
   // ==========================================================================
   // Bound monitor checks
   // ==========================================================================
+
+  // A rejected descriptor must never reach a core, whether its record has
+  // been written yet or not.
+  function void core_start(int core, int unsigned tag);
+    tb_job job;
+    if (!mon_enable) return;
+    starts++;
+    if (!jobs.exists(tag)) begin
+      tb_error($sformatf("%s started tag %0h with no job in flight", core_names[core], tag));
+      return;
+    end
+    job = jobs[tag];
+    if (!job.accepted()) begin
+      tb_error($sformatf("%s started rejected tag %0h (status %02h)", core_names[core], tag,
+                         job.exp_status));
+    end
+    if (job.core >= 0) begin
+      tb_error($sformatf("tag %0h started on cores %0d and %0d", tag, job.core, core));
+    end
+    job.core = core;
+  endfunction
+
+  // Counts the aborts of a decoding half while its successor waits in the
+  // other half, and those in which the successor itself is not aborted.
+  function void core_abort(int core, alc_half_state_e state, alc_half_state_e other_state,
+                           bit other_abort);
+    if (!mon_enable) return;
+    if (verbose) begin
+      tb_info($sformatf("%s abort of a %s half beside a %s half%s", core_names[core],
+                        state.name(), other_state.name(), other_abort ? " also aborted" : ""));
+    end
+    if (state != ALC_HALF_DECODING) return;
+    if (other_state inside {ALC_HALF_LOADING, ALC_HALF_READY}) begin
+      successor_aborts++;
+      if (!other_abort) successor_kept++;
+    end
+  endfunction
 
   function tb_job monitor_job(int core, int unsigned tag, int half_iter, string what);
     tb_job job;

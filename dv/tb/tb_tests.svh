@@ -671,6 +671,37 @@ class tb_tests;
     env.axil.write(block + ALC_RING_CTRL, 32'h1);
     env.submit(long_job(0, 48), 1);
     env.wait_idle();
+
+    // Ring 1 is aborted again while every core decodes one of its jobs and
+    // holds a job of ring 0 in the other half. The ring 0 jobs must complete
+    // as the model predicts.
+    aborted.delete();
+    for (int c = 0; c < env.num_cores; c++) begin
+      tb_job job;
+      job           = long_job(1, large_n);
+      job.may_abort = 1'b1;
+      aborted.push_back(job);
+      env.submit(job, 1);
+    end
+    env.wait_cycles(1000);
+    for (int c = 0; c < env.num_cores; c++) env.submit(long_job(0, large_n), 0);
+    env.wait_cycles(2000);
+    stop_consumer();
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 4000, data);
+    env.axil.read(block + ALC_RING_CONS, data);
+    foreach (aborted[j]) begin
+      if (aborted[j].slot >= int'(data[15:0])) env.sb.forget(aborted[j]);
+    end
+    fork
+      env.consumer();
+    join_none
+    env.wait_idle();
+
+    // A test that never meets the combination fails.
+    if (env.sb.successor_kept == 0) begin
+      tb_error("no abort met a decoding half beside a waiting job of another ring");
+    end
   endtask
 
   // The watchdog ends a long job and leaves a short one alone.

@@ -115,16 +115,21 @@ module tb_top
   );
 
   bind alc_core tb_core_mon u_tb_core_mon (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .ext_we_i   (mon_ext_we_o),
-    .ext_addr_i (mon_ext_addr_o),
-    .ext_data_i (mon_ext_data_o),
-    .dec_we_i   (mon_dec_we_o),
-    .dec_addr_i (mon_dec_addr_o),
-    .dec_bits_i (mon_dec_bits_o),
-    .half_iter_i(mon_half_iter_o),
-    .tag_i      (mon_tag_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(disp_valid_i),
+    .disp_ready_i(disp_ready_o),
+    .disp_ctx_i  (disp_ctx_i),
+    .abort_i     (abort_i),
+    .half_state_i(half_state_o),
+    .ext_we_i    (mon_ext_we_o),
+    .ext_addr_i  (mon_ext_addr_o),
+    .ext_data_i  (mon_ext_data_o),
+    .dec_we_i    (mon_dec_we_o),
+    .dec_addr_i  (mon_dec_addr_o),
+    .dec_bits_i  (mon_dec_bits_o),
+    .half_iter_i (mon_half_iter_o),
+    .tag_i       (mon_tag_o)
   );
 
   // ==========================================================================
@@ -207,6 +212,9 @@ module tb_top
                        " peak %0d reads and %0d writes outstanding, %0d write beats before",
                        " their address"}, env.sb.records, env.sb.ext_checked, env.sb.dec_checked,
                       mem.rd_peak, mem.wr_peak, mem.w_early));
+    tb_info($sformatf({"%0d job starts checked, %0d aborts of a decoding half beside a waiting",
+                       " successor, %0d with the successor kept"}, env.sb.starts,
+                      env.sb.successor_aborts, env.sb.successor_kept));
     if (error_count == 0) begin
       $display("PASS: %s", test_name);
       $finish;

@@ -7,16 +7,21 @@ import re
 import sys
 
 BIND = """bind {module} tb_core_mon u_tb_core_mon (
-  .clk_i      (clk_i),
-  .rst_ni     (rst_ni),
-  .ext_we_i   (mon_ext_we_o),
-  .ext_addr_i (mon_ext_addr_o),
-  .ext_data_i (mon_ext_data_o),
-  .dec_we_i   (mon_dec_we_o),
-  .dec_addr_i (mon_dec_addr_o),
-  .dec_bits_i (mon_dec_bits_o),
-  .half_iter_i(mon_half_iter_o),
-  .tag_i      (mon_tag_o)
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .disp_valid_i(disp_valid_i),
+  .disp_ready_i(disp_ready_o),
+  .disp_ctx_i  (disp_ctx_i),
+  .abort_i     (abort_i),
+  .half_state_i(half_state_o),
+  .ext_we_i    (mon_ext_we_o),
+  .ext_addr_i  (mon_ext_addr_o),
+  .ext_data_i  (mon_ext_data_o),
+  .dec_we_i    (mon_dec_we_o),
+  .dec_addr_i  (mon_dec_addr_o),
+  .dec_bits_i  (mon_dec_bits_o),
+  .half_iter_i (mon_half_iter_o),
+  .tag_i       (mon_tag_o)
 );
 """
 
