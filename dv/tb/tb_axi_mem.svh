@@ -16,6 +16,8 @@ class tb_region;
   bit              forbidden;
   int              read_bytes;
   int              write_bytes;
+  int              requested_bytes;
+  int              open_writes;
   int              read_id;
   longint          first_read;
   longint          last_read;
@@ -24,19 +26,21 @@ class tb_region;
 
   function new(string name, longint unsigned lo, longint unsigned bytes, bit can_read,
                bit can_write);
-    this.name        = name;
-    this.lo          = lo;
-    this.hi          = lo + bytes;
-    this.can_read    = can_read;
-    this.can_write   = can_write;
-    this.forbidden   = 1'b0;
-    this.read_bytes  = 0;
-    this.write_bytes = 0;
-    this.read_id     = -1;
-    this.first_read  = -1;
-    this.last_read   = -1;
-    this.first_write = -1;
-    this.last_write  = -1;
+    this.name            = name;
+    this.lo              = lo;
+    this.hi              = lo + bytes;
+    this.can_read        = can_read;
+    this.can_write       = can_write;
+    this.forbidden       = 1'b0;
+    this.read_bytes      = 0;
+    this.write_bytes     = 0;
+    this.requested_bytes = 0;
+    this.open_writes     = 0;
+    this.read_id         = -1;
+    this.first_read      = -1;
+    this.last_read       = -1;
+    this.first_write     = -1;
+    this.last_write      = -1;
   endfunction
 
   function bit holds(longint unsigned addr);
@@ -68,6 +72,7 @@ class tb_axi_mem;
   virtual tb_clk_if                                cif;
 
   byte unsigned    mem[longint unsigned];
+  byte unsigned    uncommitted[longint unsigned];
 
   // ==========================================================================
   // Timing and error knobs
@@ -84,10 +89,19 @@ class tb_axi_mem;
   int              r_gap_pct    = 20;
   int              b_gap_pct    = 20;
   bit              reorder      = 1'b1;
+  bit              interleave   = 1'b0;
+  int              stall_max    = 0;
+  int              stall_permil = 0;
+  int              b_hold       = 0;
+  int              b_hold_max   = 0;
+  int              err_resp     = 2;
+  bit              keep_failed  = 1'b0;
+  bit              commit_at_b  = 1'b0;
 
   tb_region        regions[$];
   tb_region        err_read[$];
   tb_region        err_write[$];
+  tb_region        err_read_beat[$];
 
   // ==========================================================================
   // Burst state
@@ -108,6 +122,14 @@ class tb_axi_mem;
   longint          wr_beats;
   longint          w_early;
   int              w_beat;
+  int              rd_beat[ALC_NUM_CLIENTS];
+  int              ar_stall;
+  int              r_stall;
+  int              aw_stall;
+  int              w_stall;
+  int              b_stall;
+  longint          rd_err_beats;
+  tb_burst_t       w_failed[$];
 
   function new(virtual tb_axi_if #(.ADDR_WIDTH(TB_ADDR_WIDTH)) vif, virtual tb_clk_if cif);
     this.vif = vif;
@@ -123,6 +145,7 @@ class tb_axi_mem;
     rd_outstanding = 0;
     wr_outstanding = 0;
     w_beat         = 0;
+    foreach (rd_beat[i]) rd_beat[i] = 0;
   endfunction
 
   function void set_fixed(int latency);
@@ -205,6 +228,31 @@ class tb_axi_mem;
     return $urandom_range(b_lat_max, b_lat_min);
   endfunction
 
+  // Long stalls are drawn only when stall_max is set, so that the random
+  // sequence of the other knobs stays as it was without them.
+  function bit stall_step(ref int count);
+    if (stall_max == 0) return 1'b0;
+    if (count > 0) begin
+      count--;
+      return 1'b1;
+    end
+    if ($urandom_range(999, 0) < stall_permil) begin
+      count = $urandom_range(stall_max, 1);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function logic [1:0] read_resp(bit burst_err, longint unsigned addr);
+    int one_beat;
+    one_beat = 1;
+    if (burst_err || (err_read_beat.size() != 0 && in_error(err_read_beat, addr, one_beat))) begin
+      rd_err_beats++;
+      return 2'(err_resp);
+    end
+    return 2'd0;
+  endfunction
+
   // ==========================================================================
   // Request checks
   // ==========================================================================
@@ -258,6 +306,10 @@ class tb_axi_mem;
         rd_bursts++;
         burst.id    = int'(vif.arid);
         burst.addr  = longint'(vif.araddr);
+        if (burst.id >= ALC_NUM_CLIENTS) begin
+          tb_error($sformatf("AR id %0d beyond the last client", burst.id));
+          burst.id = 0;
+        end
         burst.beats = int'(vif.arlen) + 1;
         burst.due   = cif.cycle + latency();
         burst.order = order_count++;
@@ -271,6 +323,7 @@ class tb_axi_mem;
                                burst.addr + 16 * i));
             break;
           end
+          region.requested_bytes += 16;
           if (region.forbidden) begin
             tb_error($sformatf("AR id %0d reads %s of a rejected job", burst.id, region.name));
           end
@@ -288,7 +341,7 @@ class tb_axi_mem;
         rd_q[burst.id].push_back(burst);
       end
 
-      vif.arready <= ($urandom_range(99, 0) < ar_ready_pct);
+      vif.arready <= !stall_step(ar_stall) && ($urandom_range(99, 0) < ar_ready_pct);
     end
   endtask
 
@@ -307,11 +360,16 @@ class tb_axi_mem;
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin
         active = 1'b0;
+        foreach (rd_beat[i]) rd_beat[i] = 0;
         vif.rvalid <= 1'b0;
         continue;
       end
 
       if (vif.rvalid && !vif.rready) tb_error("RREADY low while RVALID is high");
+      if (interleave) begin
+        r_interleaved();
+        continue;
+      end
 
       // beat taken
       if (vif.rvalid && vif.rready) begin
@@ -352,13 +410,13 @@ class tb_axi_mem;
         end
       end
 
-      if (active && $urandom_range(99, 0) >= r_gap_pct) begin
+      if (active && !stall_step(r_stall) && $urandom_range(99, 0) >= r_gap_pct) begin
         addr = current.addr + 16 * beat;
         for (int i = 0; i < 16; i++) data[8*i+:8] = peek(addr + i);
         vif.rvalid <= 1'b1;
         vif.rid    <= 5'(current.id);
         vif.rdata  <= data;
-        vif.rresp  <= current.err ? 2'd2 : 2'd0;
+        vif.rresp  <= read_resp(current.err, addr);
         vif.rlast  <= (beat == current.beats - 1);
       end else begin
         vif.rvalid <= 1'b0;
@@ -366,8 +424,53 @@ class tb_axi_mem;
     end
   endtask
 
+  // Beats of bursts of different IDs are mixed beat by beat, as AXI4 allows.
+  // Each ID keeps its head burst in rd_q while it is served.
+  task r_interleaved();
+    int              ready_ids[$];
+    int              pick;
+    longint unsigned addr;
+    logic [127:0]    data;
+    tb_region        region;
+    if (vif.rvalid && vif.rready) begin
+      pick   = int'(vif.rid);
+      addr   = rd_q[pick][0].addr + 16 * rd_beat[pick];
+      region = find_region(addr);
+      if (region != null) begin
+        region.read_bytes += 16;
+        if (region.first_read < 0) region.first_read = cif.cycle;
+        region.last_read = cif.cycle;
+      end
+      rd_beats++;
+      rd_beat[pick]++;
+      if (rd_beat[pick] == rd_q[pick][0].beats) begin
+        void'(rd_q[pick].pop_front());
+        rd_beat[pick] = 0;
+        rd_outstanding--;
+      end
+    end
+    if (vif.rvalid && !vif.rready) return;
+
+    foreach (rd_q[i]) begin
+      if (rd_q[i].size() != 0 && rd_q[i][0].due <= cif.cycle) ready_ids.push_back(i);
+    end
+    if (ready_ids.size() == 0 || stall_step(r_stall) || $urandom_range(99, 0) < r_gap_pct) begin
+      vif.rvalid <= 1'b0;
+      return;
+    end
+    pick = ready_ids[$urandom_range(ready_ids.size() - 1, 0)];
+    addr = rd_q[pick][0].addr + 16 * rd_beat[pick];
+    for (int i = 0; i < 16; i++) data[8*i+:8] = peek(addr + i);
+    vif.rvalid <= 1'b1;
+    vif.rid    <= 5'(pick);
+    vif.rdata  <= data;
+    vif.rresp  <= read_resp(rd_q[pick][0].err, addr);
+    vif.rlast  <= (rd_beat[pick] == rd_q[pick][0].beats - 1);
+  endtask
+
   task aw_loop();
     tb_burst_t burst;
+    tb_region  region;
     forever begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin
@@ -380,6 +483,10 @@ class tb_axi_mem;
       if (vif.awvalid && vif.awready) begin
         burst.id    = int'(vif.awid);
         burst.addr  = longint'(vif.awaddr);
+        if (burst.id >= ALC_NUM_CLIENTS) begin
+          tb_error($sformatf("AW id %0d beyond the last client", burst.id));
+          burst.id = 0;
+        end
         burst.beats = int'(vif.awlen) + 1;
         burst.order = order_count++;
         burst.err   = in_error(err_write, burst.addr, burst.beats);
@@ -387,13 +494,15 @@ class tb_axi_mem;
                       int'(vif.awcache), int'(vif.awprot));
         wr_outstanding++;
         if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
+        region = find_region(burst.addr);
+        if (region != null) region.open_writes++;
         if (wr_outstanding > ALC_MAX_WR_OUT) begin
           tb_error($sformatf("%0d write bursts outstanding", wr_outstanding));
         end
         aw_q.push_back(burst);
       end
 
-      vif.awready <= ($urandom_range(99, 0) < aw_ready_pct);
+      vif.awready <= !stall_step(aw_stall) && ($urandom_range(99, 0) < aw_ready_pct);
     end
   endtask
 
@@ -437,8 +546,11 @@ class tb_axi_mem;
           if (region.first_write < 0) region.first_write = cif.cycle;
           region.last_write = cif.cycle;
         end
-        if (!burst.err) begin
-          for (int i = 0; i < 16; i++) mem[addr+i] = beat.data[8*i+:8];
+        if (!burst.err || keep_failed) begin
+          for (int i = 0; i < 16; i++) begin
+            if (commit_at_b) uncommitted[addr+i] = beat.data[8*i+:8];
+            else mem[addr+i] = beat.data[8*i+:8];
+          end
         end
         wr_beats++;
         w_beat++;
@@ -446,16 +558,40 @@ class tb_axi_mem;
           void'(aw_q.pop_front());
           w_beat    = 0;
           burst.due = cif.cycle + write_latency();
+          if (burst.err) w_failed.push_back(burst);
           b_q[burst.id].push_back(burst);
         end
       end
 
-      vif.wready <= (w_q.size() < W_BUFFER_BEATS) && ($urandom_range(99, 0) < w_ready_pct);
+      vif.wready <= (w_q.size() < W_BUFFER_BEATS) && !stall_step(w_stall) &&
+                    ($urandom_range(99, 0) < w_ready_pct);
     end
   endtask
 
+  // Written data becomes visible with its write response, so that a reader
+  // that runs ahead of the response sees the old contents.
+  function void commit(tb_burst_t burst);
+    for (longint unsigned a = burst.addr; a < burst.addr + 16 * burst.beats; a++) begin
+      if (uncommitted.exists(a)) begin
+        mem[a] = uncommitted[a];
+        uncommitted.delete(a);
+      end
+    end
+  endfunction
+
+  // With b_hold set, responses wait until that many writes are outstanding
+  // or the oldest has waited b_hold_max cycles past its due time.
+  function bit b_held();
+    if (b_hold == 0 || wr_outstanding >= b_hold) return 1'b0;
+    foreach (b_q[i]) begin
+      if (b_q[i].size() != 0 && cif.cycle - b_q[i][0].due > b_hold_max) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task b_loop();
     tb_burst_t current;
+    tb_region  region;
     int        pick;
     longint    oldest;
     forever begin
@@ -467,12 +603,16 @@ class tb_axi_mem;
       end
 
       if (vif.bvalid && !vif.bready) tb_error("BREADY low while BVALID is high");
-      if (vif.bvalid && vif.bready) wr_outstanding--;
+      if (vif.bvalid && vif.bready) begin
+        wr_outstanding--;
+        region = find_region(current.addr);
+        if (region != null) region.open_writes--;
+      end
       if (vif.bvalid && !vif.bready) continue;
 
       pick   = -1;
       oldest = -1;
-      if ($urandom_range(99, 0) >= b_gap_pct) begin
+      if (!stall_step(b_stall) && !b_held() && $urandom_range(99, 0) >= b_gap_pct) begin
         foreach (b_q[i]) begin
           if (b_q[i].size() == 0 || b_q[i][0].due > cif.cycle) continue;
           if (reorder) begin
@@ -486,9 +626,10 @@ class tb_axi_mem;
 
       if (pick >= 0) begin
         current = b_q[pick].pop_front();
+        if (commit_at_b) commit(current);
         vif.bvalid <= 1'b1;
         vif.bid    <= 5'(current.id);
-        vif.bresp  <= current.err ? 2'd2 : 2'd0;
+        vif.bresp  <= current.err ? 2'(err_resp) : 2'd0;
       end else begin
         vif.bvalid <= 1'b0;
       end
