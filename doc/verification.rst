@@ -14,8 +14,12 @@ reference.
 
 The top-level testbench (dv/tb) is class-based and runs in Verilator. It
 drives alc_top through an AXI4-Lite driver, serves the AXI4 manager port from
-a memory model with random latency, backpressure and injected SLVERR
-responses, and checks every completion record in a scoreboard. A bound
+a memory model with random latency, backpressure and injected SLVERR or
+DECERR responses, and checks every completion record in a scoreboard. The
+memory model can also fail a single read beat or write burst, hold every
+channel for long stalls, hold write responses until eight writes are
+outstanding, mix the read beats of different IDs, and make written data
+visible only with its write response. A bound
 monitor (tb_core_mon) compares every extrinsic and decision RAM write of
 every core with the model, so a mismatch is reported at the half-iteration
 where it appears.
@@ -67,8 +71,11 @@ test-slice         tb_derm, tb_encout                                   Verilato
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
                    cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
-                   abort_done, early_stop
-test-top           profile_swap, random, memstress                      4 cores with 512 couples
+                   abort_done, early_stop, axi_desc_err, axi_llr_err,
+                   axi_wr_err, axi_cwerr_wrap, axi_rings_large,
+                   axi_desc_drop, axi_cring_hold, axi_abort_slow
+test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
+                   axi_rings_small, axi_fast, axi_desc_fields
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
@@ -112,9 +119,36 @@ Watchdog held in READY, DECODED and       watchdog_pause
 while a record waits for ring space
 Profile disabled and rewritten            profile_swap, ctrl profswap
 LLR read and decision write SLVERR        errors, tb_dma random
+Error on one LLR beat (first, middle,     axi_llr_err
+last, any replica), SLVERR and DECERR
+Error on one output burst (first,         axi_wr_err
+middle, last), every beat written once
 Descriptor read error halts the ring      desc_err, ctrl descerr
+Error on each descriptor beat, at the     axi_desc_err
+ring wrap, later descriptors dropped or
+fetched again
+Descriptor data dropped after disable     axi_desc_drop
+or abort, base and size refused while
+reads are outstanding
 Record write error holds PROD             cwerr, ctrl cwerr
-Completion ring full                      ctrl cfull, watchdog_pause
+Record write error at the ring wrap,      axi_cwerr_wrap
+failed retry, no write while pending
+Completion ring full                      ctrl cfull, watchdog_pause, axi_rings_small
+Abort held by a disabled completion ring  axi_cring_hold
+or a pending CWERR
+Abort with slow reads and write           axi_abort_slow
+responses in flight, ID reuse after it
+Smallest rings (sizes 0 and 1), wrap at   axi_rings_small
+every entry, all four rings active
+Largest rings, buffers above 4 GB, at     axi_rings_large
+the top of the address space and across
+4 KB boundaries
+Reserved descriptor bits and unused       axi_desc_fields
+addresses ignored
+Long stalls, held write responses, read   axi_stall
+beats of IDs mixed, data seen only with
+its write response
+One-cycle memory latency                  axi_fast
 Every recursive feedback tap set          random, test-model
 Record words 2 and 3 after WRITE_ERR      errors
 Reset in mid-traffic                      reset, ctrl midreset, core reset

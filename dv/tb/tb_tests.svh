@@ -1130,6 +1130,8 @@ class tb_tests;
     if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
 
+  `include "tb_tests_axi.svh"
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1161,6 +1163,19 @@ class tb_tests;
       "perf_latency_r45": perf_latency_at(1, 6, 8, 0);
       "perf_latency_r67": perf_latency_at(2, 6, 8, 0);
       "perf_latency_w64": perf_latency_at(0, 8, 2, 1);
+      "axi_desc_err": test_axi_desc_err();
+      "axi_llr_err": test_axi_llr_err();
+      "axi_wr_err": test_axi_wr_err();
+      "axi_cwerr_wrap": test_axi_cwerr_wrap();
+      "axi_stall": test_axi_stall();
+      "axi_rings_small": test_axi_rings_small();
+      "axi_rings_large": test_axi_rings_large();
+      "axi_desc_drop": test_axi_desc_drop();
+      "axi_fast": test_axi_fast();
+      "axi_cring_hold": test_axi_cring_hold();
+      "axi_desc_fields": test_axi_desc_fields();
+      "axi_abort_slow": test_axi_abort_slow();
+      "axi_exokay": test_axi_exokay();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     stop();
