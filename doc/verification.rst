@@ -16,10 +16,10 @@ The top-level testbench (dv/tb) is class-based and runs in Verilator. It
 drives alc_top through an AXI4-Lite driver, serves the AXI4 manager port from
 a memory model with random latency, backpressure and injected SLVERR or
 DECERR responses, and checks every completion record in a scoreboard. The
-memory model can also fail a single read beat or write burst, hold every
-channel for long stalls, hold write responses until eight writes are
-outstanding, mix the read beats of different IDs, and make written data
-visible only with its write response. A bound
+memory model can also fail a single read beat or write burst (with SLVERR,
+DECERR or EXOKAY), hold every channel for long stalls, hold write responses
+until eight writes are outstanding, mix the read beats of different IDs, and
+make written data visible only with its write response. A bound
 monitor (tb_core_mon) compares every extrinsic and decision RAM write of
 every core with the model, so a mismatch is reported at the half-iteration
 where it appears.
@@ -73,9 +73,11 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
                    abort_done, early_stop, axi_desc_err, axi_llr_err,
                    axi_wr_err, axi_cwerr_wrap, axi_rings_large,
-                   axi_desc_drop, axi_cring_hold, axi_abort_slow
+                   axi_desc_drop, axi_cring_hold, axi_abort_slow,
+                   axi_exokay
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
-                   axi_rings_small, axi_fast, axi_desc_fields
+                   axi_rings_small, axi_fast, axi_desc_fields,
+                   axi_err_soak
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
@@ -149,6 +151,11 @@ Long stalls, held write responses, read   axi_stall
 beats of IDs mixed, data seen only with
 its write response
 One-cycle memory latency                  axi_fast
+EXOKAY on ordinary accesses fails them    axi_exokay
+Single-beat and single-burst errors       axi_err_soak
+among random jobs under stalls
+Ring base low bits ignored                axi_rings_small, axi_rings_large,
+                                          axi_cwerr_wrap
 Every recursive feedback tap set          random, test-model
 Record words 2 and 3 after WRITE_ERR      errors
 Reset in mid-traffic                      reset, ctrl midreset, core reset

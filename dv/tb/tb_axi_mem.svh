@@ -129,6 +129,7 @@ class tb_axi_mem;
   int              w_stall;
   int              b_stall;
   longint          rd_err_beats;
+  longint          rd_mixed_beats;
   tb_burst_t       w_failed[$];
 
   function new(virtual tb_axi_if #(.ADDR_WIDTH(TB_ADDR_WIDTH)) vif, virtual tb_clk_if cif);
@@ -459,6 +460,7 @@ class tb_axi_mem;
       return;
     end
     pick = ready_ids[$urandom_range(ready_ids.size() - 1, 0)];
+    foreach (rd_beat[i]) if (i != pick && rd_beat[i] != 0) rd_mixed_beats++;
     addr = rd_q[pick][0].addr + 16 * rd_beat[pick];
     for (int i = 0; i < 16; i++) data[8*i+:8] = peek(addr + i);
     vif.rvalid <= 1'b1;

@@ -1176,6 +1176,7 @@ class tb_tests;
       "axi_desc_fields": test_axi_desc_fields();
       "axi_abort_slow": test_axi_abort_slow();
       "axi_exokay": test_axi_exokay();
+      "axi_err_soak": test_axi_err_soak();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     stop();

@@ -11,7 +11,8 @@ function logic [15:0] ring_block(int r);
 endfunction
 
 // The ring is disabled first, because base and size writes to an enabled
-// ring are refused.
+// ring are refused. The base goes in with random low bits, which must read
+// as zero and never reach an address.
 task set_ring(int r, longint unsigned base, int log2_entries);
   logic [31:0] data;
   env.axil.write(ring_block(r) + ALC_RING_CTRL, 32'd0);
@@ -23,7 +24,7 @@ task set_ring(int r, longint unsigned base, int log2_entries);
   env.ring_region[r] = new($sformatf("ring %0d", r), base, 64 * (longint'(1) << log2_entries),
                            1'b1, 1'b0);
   env.mem.add_region(env.ring_region[r]);
-  env.axil.write(ring_block(r) + ALC_RING_BASE_LO, base[31:0]);
+  env.axil.write(ring_block(r) + ALC_RING_BASE_LO, base[31:0] | 32'($urandom_range(63, 0)));
   env.axil.write(ring_block(r) + ALC_RING_BASE_HI, 32'(base[47:32]));
   env.axil.write(ring_block(r) + ALC_RING_SIZE, 32'(log2_entries));
   env.axil.read_check(ring_block(r) + ALC_RING_BASE_LO, base[31:0] & 32'hFFFF_FFC0);
@@ -33,7 +34,7 @@ task set_ring(int r, longint unsigned base, int log2_entries);
   env.axil.write(ring_block(r) + ALC_RING_CTRL, 32'd1);
 endtask
 
-// Only called with every record consumed.
+// Only called with every record consumed. Low base bits as for set_ring.
 task set_cring(longint unsigned base, int log2_entries);
   env.drain_lock.get();
   env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'd0);
@@ -44,9 +45,10 @@ task set_cring(longint unsigned base, int log2_entries);
   env.cring_region = new("completion ring", base, 16 * (longint'(1) << log2_entries), 1'b0,
                          1'b1);
   env.mem.add_region(env.cring_region);
-  env.axil.write(ALC_REG_CRING_BASE + ALC_RING_BASE_LO, base[31:0]);
+  env.axil.write(ALC_REG_CRING_BASE + ALC_RING_BASE_LO, base[31:0] | 32'($urandom_range(15, 0)));
   env.axil.write(ALC_REG_CRING_BASE + ALC_RING_BASE_HI, 32'(base[47:32]));
   env.axil.write(ALC_REG_CRING_BASE + ALC_RING_SIZE, 32'(log2_entries));
+  env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_BASE_LO, base[31:0] & 32'hFFFF_FFF0);
   env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'd0);
   env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_CONS, 32'd0);
   env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'd1);
@@ -519,8 +521,9 @@ task test_axi_stall();
     id_monitor();
   join_none
   random_batches(2, 3 * env.num_cores, 6);
-  tb_info($sformatf("peak %0d reads and %0d writes outstanding", env.mem.rd_peak,
-                    env.mem.wr_peak));
+  tb_info($sformatf("peak %0d reads and %0d writes outstanding, %0d beats inside other bursts",
+                    env.mem.rd_peak, env.mem.wr_peak, env.mem.rd_mixed_beats));
+  if (env.mem.rd_mixed_beats == 0) tb_error("no read beat was placed inside another burst");
 endtask
 
 // ============================================================================
@@ -634,9 +637,10 @@ endtask
 // ============================================================================
 
 // Rings 1 and 3 and the completion ring take the largest size, placed just
-// below the top of the 40-bit space. Rings 0 and 2 sit just before a 4 KB boundary,
-// and job buffers run at N = 48 and N = MAX_COUPLES, straddle page
-// boundaries at every beat offset and end at the last byte of the space.
+// below the top of the 40-bit space. Rings 0 and 2 start just before a 4 KB
+// boundary. Job buffers at N = 48 and N = MAX_COUPLES straddle page
+// boundaries at every beat offset, and the last job ends at the top of the
+// space.
 task test_axi_rings_large();
   tb_profile       prof;
   longint unsigned top;
@@ -667,12 +671,12 @@ task test_axi_rings_large();
     job            = short_job(p, env.profiles[p].n_couples);
     job.reenc_mode = (j % 3 == 0) ? ALC_REENC_MOTHER : job.reenc_mode;
     if (j == 23) begin
-      // outputs and the last replica end at the top of the space
-      job.replicas   = 2;
-      job.reenc_mode = ALC_REENC_MOTHER;
-      llr_bytes      = (6 * job.n_couples * 8 + 127) / 128 * 16;
-      job.dec_addr   = top - (2 * job.n_couples + 127) / 128 * 16;
-      job.code_addr  = job.dec_addr - (6 * job.n_couples + 127) / 128 * 16 - 64;
+      // decisions end at the top of the space
+      job.replicas    = 2;
+      job.reenc_mode  = ALC_REENC_MOTHER;
+      llr_bytes       = (6 * job.n_couples * 8 + 127) / 128 * 16;
+      job.dec_addr    = top - (2 * job.n_couples + 127) / 128 * 16;
+      job.code_addr   = job.dec_addr - (6 * job.n_couples + 127) / 128 * 16 - 64;
       job.llr_addr[0] = env.alloc(int'(llr_bytes));
       job.llr_addr[1] = job.code_addr - 64 - llr_bytes;
       job.llr_addr[2] = 0;
@@ -1102,4 +1106,67 @@ task test_axi_exokay();
     env.consumer();
   join_none
   env.wait_idle(100_000);
+endtask
+
+// ============================================================================
+// Errors under random traffic
+// ============================================================================
+
+// Random jobs on four cores under stalls and mixed read beats, a third of
+// them with one failed LLR beat and a third with one failed output burst,
+// so that errors meet clean jobs on the other cores and halves.
+task test_axi_err_soak();
+  int profile_n[ALC_NUM_PROFILES];
+  env.mem.set_random(70, 20, 250);
+  env.mem.stall_max    = 200;
+  env.mem.stall_permil = 2;
+  env.mem.interleave   = 1'b1;
+  env.mem.commit_at_b  = 1'b1;
+  env.mem.keep_failed  = 1'b1;
+  fork
+    id_monitor();
+  join_none
+  for (int batch = 0; batch < 2; batch++) begin
+    load_random_profiles(profile_n, 6);
+    for (int j = 0; j < 5 * env.num_cores; j++) begin
+      tb_job job;
+      int    p;
+      int    beats;
+      p   = $urandom_range(5, 0);
+      job = env.new_job(p, profile_n[p]);
+      env.randomize_job(job);
+      env.prepare(job);
+      case (job.accepted() ? $urandom_range(2, 0) : 2)
+        0: begin
+          int r;
+          r     = $urandom_range(job.replicas - 1, 0);
+          beats = (job.stream_bytes + 15) / 16;
+          env.mem.err_read_beat.push_back(beat_region($sformatf("tag %0h LLR", job.tag),
+                                                      job.llr_addr[r] + 16 *
+                                                      $urandom_range(beats - 1, 0)));
+          job.inject = ALC_ST_LLR_READ_ERR;
+        end
+        1: begin
+          longint unsigned base;
+          base  = job.dec_addr;
+          beats = job.dec_bytes / 16;
+          if (job.reenc_mode != ALC_REENC_OFF && $urandom_range(1, 0) == 1) begin
+            base  = job.code_addr;
+            beats = job.code_bytes / 16;
+          end
+          env.mem.err_write.push_back(beat_region($sformatf("tag %0h output", job.tag),
+                                                  base + 16 * $urandom_range(beats - 1, 0)));
+          job.inject = ALC_ST_WRITE_ERR;
+        end
+        default: ;
+      endcase
+      env.mem.err_resp = $urandom_range(3, 2);
+      env.submit(job, $urandom_range(ALC_NUM_RINGS - 1, 0));
+    end
+    env.wait_idle();
+    env.mem.err_read_beat.delete();
+    env.mem.err_write.delete();
+    tb_info($sformatf("batch %0d done, %0d records, %0d read beats failed, %0d write bursts failed",
+                      batch, env.sb.records, env.mem.rd_err_beats, env.mem.w_failed.size()));
+  end
 endtask
