@@ -705,7 +705,9 @@ endtask
 // A slow memory keeps the descriptor reads in flight while ring 1 is
 // disabled and ring 2 is aborted. Their data is dropped, CONS stays, the
 // base and size are refused until the reads are back, and the ring fetches
-// the same descriptors again once it is enabled.
+// the same descriptors again once it is enabled. One beat of the first
+// dropped descriptor carries SLVERR, which must neither halt the ring nor
+// give a record, because its data is dropped.
 task test_axi_desc_drop();
   tb_profile   prof;
   logic [31:0] data;
@@ -736,6 +738,8 @@ task test_axi_desc_drop();
       jobs.push_back(job);
       env.submit(job, r);
     end
+    env.mem.err_read_beat.push_back(beat_region("dropped descriptor",
+                                                env.ring_base[r] + 64 * cons + 16 * round));
     poll(ring_block(r) + ALC_RING_STATUS, 32'h8, 32'h8, 200, data);
     env.axil.write(ring_block(r) + ALC_RING_CTRL, abort ? 32'h3 : 32'h0);
     env.axil.read(ring_block(r) + ALC_RING_STATUS, data);
@@ -762,6 +766,9 @@ task test_axi_desc_drop();
       check_ring_reads_done(r, "cleared READS_PENDING");
     end
     env.axil.read_check(ring_block(r) + ALC_RING_CONS, 32'(cons));
+    env.axil.read_check(ring_block(r) + ALC_RING_STATUS, 32'h0, 32'h2);
+    env.axil.read_check(ALC_REG_ERR_STATUS, 32'h0, 32'h1);
+    env.mem.err_read_beat.delete();
     foreach (jobs[j]) begin
       if (jobs[j].llr_region[0].read_bytes != 0) begin
         tb_error($sformatf("tag %0h of a dropped descriptor had its LLRs read", jobs[j].tag));
@@ -779,6 +786,7 @@ task test_axi_desc_drop();
     env.axil.write(ring_block(r) + ALC_RING_CTRL, 32'h1);
     env.wait_idle();
   end
+  if (env.mem.rd_err_beats == 0) tb_error("no dropped descriptor beat carried an error");
   report_descriptor_bursts();
 endtask
 
