@@ -130,8 +130,9 @@ Error on each descriptor beat, at the     axi_desc_err
 ring wrap, later descriptors dropped or
 fetched again
 Descriptor data dropped after disable     axi_desc_drop
-or abort, base and size refused while
-reads are outstanding
+or abort, an error on it ignored, base
+and size refused while reads are
+outstanding
 Record write error holds PROD             cwerr, ctrl cwerr
 Record write error at the ring wrap,      axi_cwerr_wrap
 failed retry, no write while pending
