@@ -14,8 +14,12 @@ reference.
 
 The top-level testbench (dv/tb) is class-based and runs in Verilator. It
 drives alc_top through an AXI4-Lite driver, serves the AXI4 manager port from
-a memory model with random latency, backpressure and injected SLVERR
-responses, and checks every completion record in a scoreboard. A bound
+a memory model with random latency, backpressure and injected SLVERR or
+DECERR responses, and checks every completion record in a scoreboard. The
+memory model can also fail a single read beat or write burst (with SLVERR,
+DECERR or EXOKAY), hold every channel for long stalls, hold write responses
+until eight writes are outstanding, mix the read beats of different IDs, and
+make written data visible only with its write response. A bound
 monitor (tb_core_mon) compares every extrinsic and decision RAM write of
 every core with the model, so a mismatch is reported at the half-iteration
 where it appears. The same monitor reports every job that a core takes at
@@ -81,8 +85,13 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    abort_done, early_stop, regs_map, regs_axil,
                    regs_irq, regs_ring, regs_reset, regs_tables,
                    regs_wdog, regs_small_rings, regs_doorbell,
-                   regs_desc_halt, regs_reject_order
-test-top           profile_swap, random, memstress                      4 cores with 512 couples
+                   regs_desc_halt, regs_reject_order, axi_desc_err,
+                   axi_llr_err, axi_wr_err, axi_cwerr_wrap,
+                   axi_rings_large, axi_desc_drop, axi_cring_hold,
+                   axi_abort_slow, axi_exokay
+test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
+                   axi_rings_small, axi_fast, axi_desc_fields,
+                   axi_err_soak
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
@@ -126,9 +135,42 @@ Watchdog held in READY, DECODED and       watchdog_pause
 while a record waits for ring space
 Profile disabled and rewritten            profile_swap, ctrl profswap
 LLR read and decision write SLVERR        errors, tb_dma random
+Error on one LLR beat (first, middle,     axi_llr_err
+last, any replica), SLVERR and DECERR
+Error on one output burst (first,         axi_wr_err
+middle, last), every beat written once
 Descriptor read error halts the ring      desc_err, ctrl descerr
+Error on each descriptor beat, at the     axi_desc_err
+ring wrap, later descriptors dropped or
+fetched again
+Descriptor data dropped after disable     axi_desc_drop
+or abort, an error on it ignored, base
+and size refused while reads are
+outstanding
 Record write error holds PROD             cwerr, ctrl cwerr
-Completion ring full                      ctrl cfull, watchdog_pause
+Record write error at the ring wrap,      axi_cwerr_wrap
+failed retry, no write while pending
+Completion ring full                      ctrl cfull, watchdog_pause, axi_rings_small
+Abort held by a disabled completion ring  axi_cring_hold
+or a pending CWERR
+Abort with slow reads and write           axi_abort_slow
+responses in flight, ID reuse after it
+Smallest rings (sizes 0 and 1), wrap at   axi_rings_small
+every entry, all four rings active
+Largest rings, buffers above 4 GB, at     axi_rings_large
+the top of the address space and across
+4 KB boundaries
+Reserved descriptor bits and unused       axi_desc_fields
+addresses ignored
+Long stalls, held write responses, read   axi_stall
+beats of IDs mixed, data seen only with
+its write response
+One-cycle memory latency                  axi_fast
+EXOKAY on ordinary accesses fails them    axi_exokay
+Single-beat and single-burst errors       axi_err_soak
+among random jobs under stalls
+Ring base low bits ignored                axi_rings_small, axi_rings_large,
+                                          axi_cwerr_wrap
 Every recursive feedback tap set          random, test-model
 Record words 2 and 3 after WRITE_ERR      errors
 Reset in mid-traffic                      reset, ctrl midreset, core reset
