@@ -146,7 +146,7 @@ function void check_ring_reads_done(int r, string when);
   end
 endfunction
 
-function tb_job short_job(int p, int n);
+function tb_job axi_short_job(int p, int n);
   tb_job job;
   job = env.new_job(p, n);
   env.randomize_job(job);
@@ -175,7 +175,7 @@ task desc_err_case(int r, int count, int failed, int beat, int resp, bit refetch
 
   for (int j = 0; j < count; j++) begin
     tb_job job;
-    job            = short_job(0, 48);
+    job            = axi_short_job(0, 48);
     job.iterations = 1;
     env.prepare(job);
     jobs.push_back(job);
@@ -189,7 +189,7 @@ task desc_err_case(int r, int count, int failed, int beat, int resp, bit refetch
   if (!refetch) for (int j = failed + 1; j < jobs.size(); j++) env.sb.forget(jobs[j]);
   for (int j = 0; j < 2; j++) begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, (r + 1) % ALC_NUM_RINGS);
   end
@@ -248,7 +248,7 @@ task test_axi_desc_err();
     r = k;
     while (((1 << env.ring_log2[r]) - env.ring_prod[r]) > 6) begin
       tb_job job;
-      job = short_job(0, 48);
+      job = axi_short_job(0, 48);
       env.prepare(job);
       env.submit(job, r);
     end
@@ -259,7 +259,7 @@ task test_axi_desc_err();
 
   for (int j = 0; j < 8; j++) begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, j % ALC_NUM_RINGS);
   end
@@ -297,7 +297,7 @@ task test_axi_llr_err();
     int    beats;
     int    p;
     p              = (c % 2 == 0) ? 1 : 0;
-    job            = short_job(p, (p == 1) ? large_n : 48);
+    job            = axi_short_job(p, (p == 1) ? large_n : 48);
     job.replicas   = cases[c][0];
     job.llr_width  = 8;
     job.lsb_scale  = 2;
@@ -321,7 +321,7 @@ task test_axi_llr_err();
     if (c == 0) first_failed = job;
     tb_info($sformatf("case %0d: %0d beats per replica, %s", c, beats, job.describe()));
 
-    job = short_job(p, (p == 1) ? large_n : 48);
+    job = axi_short_job(p, (p == 1) ? large_n : 48);
     env.prepare(job);
     env.submit(job, c % ALC_NUM_RINGS);
     env.wait_idle(400_000);
@@ -364,7 +364,7 @@ task test_axi_wr_err();
     longint unsigned bases[$];
     int              sizes[$];
     failed_before  = env.mem.w_failed.size();
-    job            = short_job(1, large_n);
+    job            = axi_short_job(1, large_n);
     job.reenc_mode = cases[c][3];
     env.mem.err_resp = cases[c][2];
     prepare_straddled(job, 1 + c % 5, 2 + c % 7);
@@ -393,7 +393,7 @@ task test_axi_wr_err();
     tb_info($sformatf("case %0d: %0d decision and %0d code bytes, %s", c, job.dec_bytes,
                       job.code_bytes, job.describe()));
 
-    job = short_job(1, large_n);
+    job = axi_short_job(1, large_n);
     env.prepare(job);
     env.submit(job, c % ALC_NUM_RINGS);
     env.wait_idle(400_000);
@@ -433,7 +433,7 @@ task test_axi_cwerr_wrap();
   // two records consumed, so the next ones run over the wrap
   for (int j = 0; j < 2; j++) begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, 0);
   end
@@ -446,7 +446,7 @@ task test_axi_cwerr_wrap();
   env.mem.err_resp = 3;
   for (int j = 0; j < 4; j++) begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, j % 2);
   end
@@ -561,7 +561,7 @@ task test_axi_rings_small();
   env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h1, 32'h1);
   begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, 1);
   end
@@ -596,7 +596,7 @@ task test_axi_rings_small();
             tb_job job;
             int    p;
             p   = (j % 3 == 2) ? 1 : 0;
-            job = short_job(p, env.profiles[p].n_couples);
+            job = axi_short_job(p, env.profiles[p].n_couples);
             env.prepare(job);
             env.submit(job, ring);
           end
@@ -668,7 +668,7 @@ task test_axi_rings_large();
     int              p;
     longint unsigned llr_bytes;
     p              = j % 2;
-    job            = short_job(p, env.profiles[p].n_couples);
+    job            = axi_short_job(p, env.profiles[p].n_couples);
     job.reenc_mode = (j % 3 == 0) ? ALC_REENC_MOTHER : job.reenc_mode;
     if (j == 23) begin
       // decisions end at the top of the space
@@ -732,7 +732,7 @@ task test_axi_desc_drop();
     cons = int'(data[15:0]);
     for (int j = 0; j < 2 + round; j++) begin
       tb_job job;
-      job            = short_job(0, 48);
+      job            = axi_short_job(0, 48);
       job.iterations = 1;
       env.prepare(job);
       jobs.push_back(job);
@@ -883,7 +883,7 @@ task test_axi_cring_hold();
 
     for (int j = 0; j < 2 * env.num_cores + 2; j++) begin
       tb_job job;
-      job            = (j % 3 == 2) ? short_job(0, 48) : short_job(1, large_n);
+      job            = (j % 3 == 2) ? axi_short_job(0, 48) : axi_short_job(1, large_n);
       job.may_abort  = 1'b1;
       env.prepare(job);
       jobs.push_back(job);
@@ -922,7 +922,7 @@ task test_axi_cring_hold();
   join_none
   for (int j = 0; j < 4; j++) begin
     tb_job job;
-    job = short_job(0, 48);
+    job = axi_short_job(0, 48);
     env.prepare(job);
     env.submit(job, j % ALC_NUM_RINGS);
   end
@@ -1007,7 +1007,7 @@ task test_axi_abort_slow();
     first_slot = env.ring_prod[1];
     for (int j = 0; j < 2 * env.num_cores + 2; j++) begin
       tb_job job;
-      job            = short_job(1, large_n);
+      job            = axi_short_job(1, large_n);
       job.replicas   = 1 + (j + round) % ALC_MAX_REPLICAS;
       job.reenc_mode = ALC_REENC_MOTHER;
       job.may_abort  = 1'b1;
@@ -1017,7 +1017,7 @@ task test_axi_abort_slow();
     end
     for (int j = 0; j < 2; j++) begin
       tb_job job;
-      job = short_job(0, 48);
+      job = axi_short_job(0, 48);
       env.prepare(job);
       env.submit(job, 0);
     end
@@ -1050,7 +1050,7 @@ task test_axi_abort_slow();
     env.axil.write(ring_block(1) + ALC_RING_CTRL, 32'h1);
     for (int j = 0; j < 2 * env.num_cores; j++) begin
       tb_job job;
-      job = short_job(1, large_n);
+      job = axi_short_job(1, large_n);
       env.prepare(job);
       env.submit(job, j % 2);
     end
@@ -1080,7 +1080,7 @@ task test_axi_exokay();
   desc_err_case(1, 3, 1, 2, 1, 1'b0);
 
   // LLR beat
-  job = short_job(0, 48);
+  job = axi_short_job(0, 48);
   env.prepare(job);
   env.mem.err_read_beat.push_back(beat_region("exokay LLR beat", job.llr_addr[0] + 16));
   env.mem.err_resp = 1;
@@ -1091,7 +1091,7 @@ task test_axi_exokay();
 
   // output burst, its data kept
   env.mem.keep_failed = 1'b1;
-  job = short_job(0, 48);
+  job = axi_short_job(0, 48);
   env.prepare(job);
   env.mem.err_write.push_back(beat_region("exokay decisions", job.dec_addr));
   job.inject = ALC_ST_WRITE_ERR;
@@ -1103,7 +1103,7 @@ task test_axi_exokay();
   // record
   stop_consumer();
   env.mem.err_write.push_back(beat_region("exokay record", env.cring_base + 16 * env.cring_cons));
-  job = short_job(0, 48);
+  job = axi_short_job(0, 48);
   env.prepare(job);
   env.submit(job, 3);
   poll(ALC_REG_CWERR_SLOT, 32'h8000_0000, 32'h8000_0000, 400, data);
