@@ -9,7 +9,7 @@ module alc_out
 (
   input  logic                               clk_i,
   input  logic                               rst_ni,
-  // drain handshake of alc_enc, where the job's output fields are taken
+  // drain handshake of alc_enc and the context of the draining half
   input  logic                               drain_take_i,
   // Only the ids, addresses, re-encode mode and CRC are read.
   // verilator lint_off UNUSEDSIGNAL
@@ -62,6 +62,7 @@ module alc_out
   localparam int unsigned BufBeats = 2 * ALC_MAX_BEATS;
   localparam int unsigned BufIndexW = $clog2(BufBeats);
   localparam int unsigned BeatCountW = 11;
+  localparam int unsigned BeatAddrW = ALC_ADDR_W - 4;
   localparam int unsigned FillW = $clog2(ALC_DATA_W);
   localparam int unsigned PackWidth = ALC_DATA_W + ALC_NUM_STREAMS;
   localparam int unsigned CouplesBeat = ALC_DATA_W / 2;
@@ -91,14 +92,10 @@ module alc_out
   // ==========================================================================
 
   state_e                         state_q;
-  logic        [   ALC_TAG_W-1:0] tag_q;
-  logic        [  ALC_RING_W-1:0] ring_q;
-  logic        [  ALC_SLOT_W-1:0] slot_q;
   alc_status_e                    status_q;
   logic        [  ALC_HALF_W-1:0] half_iters_q;
   logic                           write_q;
-  logic                           reenc_on_q;
-  logic                           crc_len_on_q;
+  logic                           reenc_on;
   logic                           code_on_q;
   logic                           crc_on_q;
   logic                           end_err_q;
@@ -111,6 +108,9 @@ module alc_out
   logic                           couple_take;
   logic                           drained;
 
+  // The ids and mode fields are read from the drain port, whose half stays
+  // in DRAINING until drain_done_o, so they need no copy here.
+  assign reenc_on    = (drain_ctx_i.reenc_mode != ALC_REENC_OFF);
   assign job_ready_o = (state_q == OU_IDLE);
   assign job_take    = job_valid_i && job_ready_o;
   assign sum_ready_o = (state_q == OU_SUM);
@@ -119,7 +119,8 @@ module alc_out
   // Burst buffer bookkeeping
   // ==========================================================================
 
-  logic [NumOut-1:0][ALC_ADDR_W-1:0] next_addr_q;
+  logic [NumOut-1:0][ BeatAddrW-1:0] base_beat;
+  logic [NumOut-1:0][ BeatAddrW-1:0] next_beat;
   logic [NumOut-1:0][BeatCountW-1:0] written_q;
   logic [NumOut-1:0][BeatCountW-1:0] requested_q;
   logic [NumOut-1:0][BeatCountW-1:0] read_q;
@@ -133,13 +134,24 @@ module alc_out
   logic [NumOut-1:0][ALC_DATA_W-1:0] write_data;
   logic [NumOut-1:0]                 read_beat;
 
+  // The next burst starts after the beats already requested, so its address
+  // is formed from the base on the drain port rather than kept.
+  assign base_beat[StreamDec]  = drain_ctx_i.dec_addr[ALC_ADDR_W-1:4];
+  assign base_beat[StreamCode] = drain_ctx_i.code_addr[ALC_ADDR_W-1:4];
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumOut; stream++) begin
+      next_beat[stream] = base_beat[stream] + BeatAddrW'(requested_q[stream]);
+    end
+  end
+
   always_comb begin
     for (int unsigned stream = 0; stream < NumOut; stream++) begin
       logic [BeatCountW-1:0] avail;
       logic [ PageBeatW-1:0] page_left;
       logic [BeatCountW-1:0] limit;
       avail = written_q[stream] - requested_q[stream];
-      page_left = PageBeatW'(PageBeats) - PageBeatW'(next_addr_q[stream][11:4]);
+      page_left = PageBeatW'(PageBeats) - PageBeatW'(next_beat[stream][7:0]);
       limit     = (page_left < PageBeatW'(ALC_MAX_BEATS)) ? BeatCountW'(page_left) :
                                                             BeatCountW'(ALC_MAX_BEATS);
       space[stream] = (written_q[stream] - read_q[stream]) < BeatCountW'(BufBeats);
@@ -327,7 +339,7 @@ module alc_out
       if (pick) begin
         req_valid_q   <= 1'b1;
         req_stream_q  <= pick_stream;
-        req_q.addr    <= next_addr_q[pick_stream];
+        req_q.addr    <= {next_beat[pick_stream], 4'h0};
         req_q.len     <= burst_len_q[pick_stream];
         prefer_code_q <= !pick_stream;
       end
@@ -422,20 +434,16 @@ module alc_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_addr_q <= '0;
       written_q   <= '0;
       requested_q <= '0;
       read_q      <= '0;
       finished_q  <= '0;
-    end else if (drain_take_i) begin
-      next_addr_q[StreamDec]  <= drain_ctx_i.dec_addr;
-      next_addr_q[StreamCode] <= drain_ctx_i.code_addr;
     end else if (job_take) begin
       written_q              <= '0;
       requested_q            <= '0;
       read_q                 <= '0;
       finished_q[StreamDec]  <= !job_write_i;
-      finished_q[StreamCode] <= !job_write_i || !reenc_on_q;
+      finished_q[StreamCode] <= !job_write_i || !reenc_on;
     end else begin
       for (int unsigned stream = 0; stream < NumOut; stream++) begin
         if (write_beat[stream]) begin
@@ -446,8 +454,6 @@ module alc_out
         end
         if (pick && (pick_stream == stream[0])) begin
           requested_q[stream] <= requested_q[stream] + BeatCountW'(burst_len_q[stream]) + 1'b1;
-          next_addr_q[stream] <= next_addr_q[stream] +
-                                 ALC_ADDR_W'({5'(burst_len_q[stream]) + 5'd1, 4'h0});
         end
       end
       if (couple_take && cpl_last_i) begin
@@ -485,11 +491,6 @@ module alc_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= OU_IDLE;
-      tag_q        <= '0;
-      ring_q       <= '0;
-      slot_q       <= '0;
-      reenc_on_q   <= 1'b0;
-      crc_len_on_q <= 1'b0;
       status_q     <= ALC_ST_OK;
       half_iters_q <= '0;
       write_q      <= 1'b0;
@@ -500,19 +501,12 @@ module alc_out
     end else begin
       unique case (state_q)
         OU_IDLE: begin
-          if (drain_take_i) begin
-            tag_q        <= drain_ctx_i.tag;
-            ring_q       <= drain_ctx_i.ring;
-            slot_q       <= drain_ctx_i.slot;
-            reenc_on_q   <= (drain_ctx_i.reenc_mode != ALC_REENC_OFF);
-            crc_len_on_q <= (drain_ctx_i.crc.len != '0);
-          end
           if (job_take) begin
             status_q     <= job_status_i;
             half_iters_q <= job_half_iters_i;
             write_q      <= job_write_i;
-            code_on_q    <= job_write_i && reenc_on_q;
-            crc_on_q     <= job_write_i && crc_len_on_q;
+            code_on_q    <= job_write_i && reenc_on;
+            crc_on_q     <= job_write_i && (drain_ctx_i.crc.len != '0);
             end_err_q    <= 1'b0;
             errors_q     <= '0;
             state_q      <= job_write_i ? OU_RUN : OU_SUM;
@@ -566,9 +560,9 @@ module alc_out
 
   always_comb begin
     rec_o        = '0;
-    rec_o.tag    = tag_q;
-    rec_o.ring   = ring_q;
-    rec_o.slot   = slot_q;
+    rec_o.tag    = drain_ctx_i.tag;
+    rec_o.ring   = drain_ctx_i.ring;
+    rec_o.slot   = drain_ctx_i.slot;
     rec_o.status = abort_q ? abort_status_q : wr_err_q ? ALC_ST_WRITE_ERR : status_q;
     if (write_q && !abort_q) begin
       rec_o.half_iters  = half_iters_q;
@@ -595,7 +589,9 @@ module alc_out
   `ALC_ASSERT_HANDSHAKE(a_out_sum_hold, sum_valid_i, sum_ready_o, sum_chan_errors_i)
   `ALC_ASSERT_IMPLY(a_out_no_4k_cross, wr_req_valid_o,
                     {1'b0, wr_req_o.addr[11:4]} + 9'(wr_req_o.len) < 9'(PageBeats))
-  `ALC_ASSERT_IMPLY(a_out_aligned, wr_req_valid_o, wr_req_o.addr[3:0] == '0)
+  `ALC_ASSERT_IMPLY(a_out_aligned, drain_take_i,
+                    (drain_ctx_i.dec_addr[3:0] == '0) &&
+                    (!reenc_on || (drain_ctx_i.code_addr[3:0] == '0)))
   `ALC_ASSERT_IMPLY(a_out_rsp_expected, wr_rsp_valid_i, responses_q != '0)
   `ALC_ASSERT_IMPLY(a_out_buffer_dec, write_beat[StreamDec], space[StreamDec])
   `ALC_ASSERT_IMPLY(a_out_buffer_code, write_beat[StreamCode], space[StreamCode])
@@ -604,6 +600,9 @@ module alc_out
   `ALC_ASSERT_IMPLY(a_out_abort_status, rec_valid_o && abort_q,
                     (rec_o.status == ALC_ST_ABORTED) || (rec_o.status == ALC_ST_TIMEOUT))
   `ALC_ASSERT_IMPLY(a_out_take_idle, drain_take_i, (state_q == OU_IDLE) && !job_valid_i)
+  `ALC_ASSERT_NEXT(a_out_ctx_stable,
+                   drain_take_i || ((state_q != OU_IDLE) && (state_q != OU_RELEASE)),
+                   $stable(drain_ctx_i))
   `ALC_ASSERT_IMPLY(a_out_beat_in_buffer, fetch,
                     read_q[burst_head.stream] != written_q[burst_head.stream])
 
