@@ -129,7 +129,9 @@ module alc_core
   logic                            crc_done;
   logic                            crc_pass;
 
-  alc_core_ctrl u_ctrl (
+  alc_core_ctrl #(
+    .MAX_COUPLES(MAX_COUPLES)
+  ) u_ctrl (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .disp_valid_i      (disp_valid_i),

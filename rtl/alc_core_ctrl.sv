@@ -6,7 +6,9 @@
 
 module alc_core_ctrl
   import alc_pkg::*;
-(
+#(
+  parameter int unsigned MAX_COUPLES = 2048
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -91,6 +93,7 @@ module alc_core_ctrl
   alc_half_state_e half_state_q      [NumHalves];
   alc_half_state_e half_state_d      [NumHalves];
   alc_job_ctx_t    ctx_q             [NumHalves];
+  alc_job_ctx_t    disp_kept;
   alc_status_e     status_q          [NumHalves];
   alc_status_e     status_d          [NumHalves];
   half_iter_t      half_iters_q      [NumHalves];
@@ -401,11 +404,15 @@ module alc_core_ctrl
     end
   end
 
-  // contexts
+  // Contexts are stored without the address bits below the 16-byte
+  // alignment and without the size bits above MAX_COUPLES. Both are zero in
+  // every job that passes validation.
+  assign disp_kept = alc_job_kept_sizes(alc_job_kept_addrs(disp_ctx_i, ALC_ADDR_W), MAX_COUPLES);
+
   always_ff @(posedge clk_i) begin
     for (int half = 0; half < NumHalves; half++) begin
       if (dispatch && (disp_ptr_q == 1'(half))) begin
-        ctx_q[half] <= disp_ctx_i;
+        ctx_q[half] <= disp_kept;
       end
     end
   end
@@ -451,6 +458,16 @@ module alc_core_ctrl
                     half_state_q[drain_ptr_q] == ALC_HALF_DRAINING)
   `ALC_ASSERT_KNOWN(a_known_control, {disp_ready_o, load_valid_o, drain_valid_o, hi_start, hi_end})
   `ALC_ASSERT_HANDSHAKE(a_disp_hold, disp_valid_i, disp_ready_o, disp_ctx_i)
+  `ALC_ASSERT_IMPLY(a_disp_sizes, dispatch,
+                    alc_job_kept_sizes(disp_ctx_i, MAX_COUPLES) == disp_ctx_i)
+  `ALC_ASSERT_IMPLY(a_disp_aligned, dispatch,
+                    (disp_ctx_i.dec_addr[3:0] == '0) &&
+                    ((disp_ctx_i.reenc_mode == ALC_REENC_OFF) ||
+                     (disp_ctx_i.code_addr[3:0] == '0)) &&
+                    (disp_ctx_i.llr_addr[0][3:0] == '0) &&
+                    ((disp_ctx_i.replicas < 3'd2) || (disp_ctx_i.llr_addr[1][3:0] == '0)) &&
+                    ((disp_ctx_i.replicas < 3'd3) || (disp_ctx_i.llr_addr[2][3:0] == '0)) &&
+                    ((disp_ctx_i.replicas < 3'd4) || (disp_ctx_i.llr_addr[3][3:0] == '0)))
   `ALC_ASSERT_HANDSHAKE(a_load_hold, load_valid_o, load_ready_i, load_ctx_o)
   `ALC_ASSERT_HANDSHAKE(a_drain_hold, drain_valid_o, drain_ready_i, drain_ctx_o)
 

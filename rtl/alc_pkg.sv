@@ -375,6 +375,24 @@ package alc_pkg;
     return kept_ctx;
   endfunction
 
+  // Validation admits N up to the build's MAX_COUPLES and P0 and Q0 to Q3
+  // below N, so their upper bits are zero and need no flops either.
+  function automatic alc_job_ctx_t alc_job_kept_sizes(input alc_job_ctx_t ctx,
+                                                      input int unsigned max_couples);
+    alc_job_ctx_t kept_ctx;
+    alc_count_t   count_kept;
+    alc_index_t   index_kept;
+    count_kept = ALC_COUNT_W'((64'd1 << $clog2(max_couples + 1)) - 64'd1);
+    index_kept = ALC_INDEX_W'((64'd1 << $clog2(max_couples)) - 64'd1);
+    kept_ctx = ctx;
+    kept_ctx.n_couples = ctx.n_couples & count_kept;
+    kept_ctx.perm.p0   = ctx.perm.p0 & index_kept;
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      kept_ctx.perm.q[lane] = ctx.perm.q[lane] & index_kept;
+    end
+    return kept_ctx;
+  endfunction
+
   // ==========================================================================
   // Memory client ports of alc_dma
   // ==========================================================================
