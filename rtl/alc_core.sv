@@ -36,6 +36,7 @@ module alc_core
   // half owners
   output alc_half_state_e [1:0] half_state_o,
   output logic                  load_ptr_o,
+  output logic                  dec_ptr_o,
   output logic                  drain_ptr_o,
 
   // decision writes
@@ -585,6 +586,7 @@ module alc_core
 
   assign half_state_o    = half_state;
   assign load_ptr_o      = load_ptr;
+  assign dec_ptr_o       = dec_ptr;
   assign drain_ptr_o     = drain_ptr;
 
   // ==========================================================================

@@ -24,10 +24,7 @@ module alc_enc
   input  alc_sys_word_t                        drain_sys_i,
   input  alc_par2_word_t                       drain_par2_i,
   input  logic                                 drain_done_i,
-  // pass 1 results of alc_enc_acc
-  output logic           [     ALC_RING_W-1:0] lookup_ring_o,
-  output logic           [     ALC_SLOT_W-1:0] lookup_slot_o,
-  output logic           [      ALC_TAG_W-1:0] lookup_tag_o,
+  // pass 1 results of alc_enc_acc for the draining half
   input  logic                                 lookup_hit_i,
   input  logic           [    ALC_STATE_W-1:0] lookup_s0n1_i,
   input  logic           [    ALC_STATE_W-1:0] lookup_s0n2_i,
@@ -61,6 +58,7 @@ module alc_enc
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   typedef logic [ALC_STATE_W-1:0][ALC_STATE_W-1:0] matrix_t;
+  typedef matrix_t [NumPowers-1:0] powers_t;
 
   typedef enum logic [2:0] {
     EN_IDLE,
@@ -85,15 +83,11 @@ module alc_enc
   // ==========================================================================
 
   state_e                          state_q;
-  alc_drain_ctx_t                  drain_fields;
-  // The fields left out of drain_fields stay zero.
+  // The ids, addresses and CRC fields are read by alc_out alone.
   // verilator lint_off UNUSEDSIGNAL
-  alc_drain_ctx_t                  ctx_q;
+  alc_drain_ctx_t                  ctx;
   // verilator lint_on UNUSEDSIGNAL
-  alc_status_e                     status_q;
-  logic         [  ALC_HALF_W-1:0] half_iters_q;
-  logic                            write_q;
-  logic                            reenc_q;
+  logic                            reenc;
   logic                            pass1_q;
   logic         [ ALC_STATE_W-1:0] s0n1_q;
   logic         [ ALC_STATE_W-1:0] s0n2_q;
@@ -110,24 +104,15 @@ module alc_enc
 
   assign take = drain_valid_i && drain_ready_o;
 
-  // Only the fields read here are kept, so the rest of the context costs no
-  // flops. alc_out takes its own fields in the same handshake.
-  always_comb begin
-    drain_fields              = '0;
-    drain_fields.n_couples    = drain_ctx_i.n_couples;
-    drain_fields.reenc_mode   = drain_ctx_i.reenc_mode;
-    drain_fields.perm         = drain_ctx_i.perm;
-    drain_fields.mask         = drain_ctx_i.mask;
-    drain_fields.circ_row     = drain_ctx_i.circ_row;
-    drain_fields.code         = drain_ctx_i.code;
-  end
+  // The job fields and status are read from the drain port, whose half
+  // alc_core keeps in DRAINING from the take until drain_done_i. They are
+  // not copied.
+  assign ctx = drain_ctx_i;
 
   assign decoded = (drain_status_i == ALC_ST_OK) || (drain_status_i == ALC_ST_NOT_CONVERGED);
+  assign reenc   = (ctx.reenc_mode != ALC_REENC_OFF);
 
   assign drain_ready_o = (state_q == EN_IDLE) && !lookup_busy_i;
-  assign lookup_ring_o = drain_ctx_i.ring;
-  assign lookup_slot_o = drain_ctx_i.slot;
-  assign lookup_tag_o = drain_ctx_i.tag;
   assign lookup_release_o = take;
 
   // ==========================================================================
@@ -164,10 +149,10 @@ module alc_enc
     .rst_ni     (rst_ni),
     .start_i    (perm_start_q),
     .start_pos_i('0),
-    .cfg_i      (ctx_q.perm),
-    .n_i        (ctx_q.n_couples),
-    .swap_en_i  (ctx_q.code.swap_en),
-    .period_i   (ctx_q.code.period),
+    .cfg_i      (ctx.perm),
+    .n_i        (ctx.n_couples),
+    .swap_en_i  (ctx.code.swap_en),
+    .period_i   (ctx.code.period),
     .step_i     (issue),
     .valid_o    (perm_valid),
     .pos_o      (perm_pos),
@@ -181,7 +166,7 @@ module alc_enc
 
   always_comb begin
     for (int unsigned lane = 0; lane < ALC_NUM_STREAMS; lane++) begin
-      transmit[lane] = ctx_q.mask.pattern[lane][mask_phase_q[4:0]];
+      transmit[lane] = ctx.mask.pattern[lane][mask_phase_q[4:0]];
     end
   end
 
@@ -189,7 +174,7 @@ module alc_enc
   assign room       = (state_q == EN_PASS1) ||
                       (32'(fifo_count) + 32'(m1_valid_q) + 32'(m2_valid_q) < FifoDepth);
   assign issue = passing && !abort_i && !issue_done_q && perm_valid && !perm_start_q && room;
-  assign issue_last = (ALC_COUNT_W'(perm_pos) == ctx_q.n_couples - 1'b1);
+  assign issue_last = (ALC_COUNT_W'(perm_pos) == ctx.n_couples - 1'b1);
 
   assign drain_rd_o = issue;
   assign drain_nat_addr_o = perm_pos;
@@ -215,7 +200,7 @@ module alc_enc
         mask_phase_q <= '0;
       end else if (issue) begin
         issue_done_q <= issue_last;
-        mask_phase_q <= (mask_phase_q == ctx_q.mask.period - 1'b1) ? '0 : mask_phase_q + 1'b1;
+        mask_phase_q <= (mask_phase_q == ctx.mask.period - 1'b1) ? '0 : mask_phase_q + 1'b1;
       end
       m1_valid_q    <= issue;
       m1_swap_q     <= perm_swap;
@@ -234,7 +219,7 @@ module alc_enc
   // Pass 1 of the interleaved encoder
   // ==========================================================================
 
-  matrix_t [  NumPowers-1:0] power_q;
+  powers_t                   power;
   logic    [ALC_STATE_W-1:0] acc1_q;
   logic    [ALC_STATE_W-1:0] acc2_q;
   logic    [            1:0] couple2;
@@ -242,22 +227,22 @@ module alc_enc
   logic    [ALC_STATE_W-1:0] term2;
   logic    [  ALC_RES_W-1:0] exponent;
 
-  // column c of power e is G^e applied to unit vector c
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_q <= '0;
-    end else begin
-      for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
-        power_q[0][column] <= ALC_STATE_W'(1) << column;
-      end
-      for (int unsigned power = 1; power < NumPowers; power++) begin
-        for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
-          power_q[power][column] <=
-            alc_next_state(power_q[power-1][column], 2'b00, ctx_q.code.fb_taps);
-        end
+  // Column c of power e is G^e applied to unit vector c. Each bit depends
+  // on the three feedback taps only, so the powers are formed without flops.
+  function automatic powers_t powers_of(input logic [ALC_STATE_W-1:0] fb_taps);
+    powers_t                result;
+    logic [ALC_STATE_W-1:0] vector;
+    for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
+      vector = ALC_STATE_W'(1) << column;
+      for (int unsigned step = 0; step < NumPowers; step++) begin
+        result[step][column] = vector;
+        vector               = alc_next_state(vector, 2'b00, fb_taps);
       end
     end
-  end
+    return result;
+  endfunction
+
+  assign power = powers_of(ctx.code.fb_taps);
 
   function automatic logic [ALC_STATE_W-1:0] apply(input matrix_t matrix, input logic [1:0] couple);
     logic [ALC_STATE_W-1:0] vector;
@@ -275,17 +260,17 @@ module alc_enc
   // (N - 1 - i) mod p
   always_comb begin
     logic [ALC_RES_W:0] value;
-    value = {1'b0, ctx_q.perm.n_mod_p} + {1'b0, ctx_q.code.period} - (ALC_RES_W + 1)'(1) -
+    value = {1'b0, ctx.perm.n_mod_p} + {1'b0, ctx.code.period} - (ALC_RES_W + 1)'(1) -
             {1'b0, m2_res_q};
-    if (value >= {1'b0, ctx_q.code.period}) begin
-      value = value - {1'b0, ctx_q.code.period};
+    if (value >= {1'b0, ctx.code.period}) begin
+      value = value - {1'b0, ctx.code.period};
     end
     exponent = value[ALC_RES_W-1:0];
   end
 
   assign couple2 = m2_swap_q ? {drain_int_dec_i[0], drain_int_dec_i[1]} : drain_int_dec_i;
-  assign term1   = apply(power_q[exponent], drain_nat_dec_i);
-  assign term2   = apply(power_q[exponent], couple2);
+  assign term1   = apply(power[exponent], drain_nat_dec_i);
+  assign term2   = apply(power[exponent], couple2);
 
   // ==========================================================================
   // Pass 2
@@ -304,13 +289,13 @@ module alc_enc
   assign code[ALC_STREAM_A] = drain_nat_dec_i[1];
   assign code[ALC_STREAM_B] = drain_nat_dec_i[0];
   assign code[ALC_STREAM_Y1] = alc_parity(
-    state1_q, drain_nat_dec_i, ctx_q.code.fb_taps, ctx_q.code.y_taps
+    state1_q, drain_nat_dec_i, ctx.code.fb_taps, ctx.code.y_taps
   );
   assign code[ALC_STREAM_W1] = alc_parity(
-    state1_q, drain_nat_dec_i, ctx_q.code.fb_taps, ctx_q.code.w_taps
+    state1_q, drain_nat_dec_i, ctx.code.fb_taps, ctx.code.w_taps
   );
-  assign code[ALC_STREAM_Y2] = alc_parity(state2_q, couple2, ctx_q.code.fb_taps, ctx_q.code.y_taps);
-  assign code[ALC_STREAM_W2] = alc_parity(state2_q, couple2, ctx_q.code.fb_taps, ctx_q.code.w_taps);
+  assign code[ALC_STREAM_Y2] = alc_parity(state2_q, couple2, ctx.code.fb_taps, ctx.code.y_taps);
+  assign code[ALC_STREAM_W2] = alc_parity(state2_q, couple2, ctx.code.fb_taps, ctx.code.w_taps);
 
   assign signs[ALC_STREAM_A] = drain_sys_i.a[ALC_CHAN_W-1];
   assign signs[ALC_STREAM_B] = drain_sys_i.b[ALC_CHAN_W-1];
@@ -332,7 +317,7 @@ module alc_enc
     couple_in.dec  = drain_nat_dec_i;
     couple_in.code = code;
     couple_in.last = m2_last_q;
-    unique case (ctx_q.reenc_mode)
+    unique case (ctx.reenc_mode)
       ALC_REENC_MOTHER:   couple_in.code_en = '1;
       ALC_REENC_PUNCTURE: couple_in.code_en = m2_transmit_q;
       default:            couple_in.code_en = '0;
@@ -368,11 +353,6 @@ module alc_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= EN_IDLE;
-      ctx_q        <= '0;
-      status_q     <= ALC_ST_OK;
-      half_iters_q <= '0;
-      write_q      <= 1'b0;
-      reenc_q      <= 1'b0;
       pass1_q      <= 1'b0;
       s0n1_q       <= '0;
       s0n2_q       <= '0;
@@ -390,11 +370,6 @@ module alc_enc
       unique case (state_q)
         EN_IDLE: begin
           if (take) begin
-            ctx_q        <= drain_fields;
-            status_q     <= drain_status_i;
-            half_iters_q <= drain_half_iters_i;
-            write_q      <= decoded;
-            reenc_q      <= (drain_ctx_i.reenc_mode != ALC_REENC_OFF);
             pass1_q      <= !lookup_hit_i || !lookup_dec2_i || !drain_last_dec2_i;
             s0n1_q       <= lookup_s0n1_i;
             s0n2_q       <= lookup_s0n2_i;
@@ -409,15 +384,15 @@ module alc_enc
 
         EN_JOB: begin
           if (job_ready_i) begin
-            if (!write_q) begin
+            if (!decoded) begin
               state_q <= EN_SUM;
-            end else if (pass1_q && reenc_q) begin
+            end else if (pass1_q && reenc) begin
               state_q <= EN_PASS1;
             end else begin
-              circ1_q  <= ctx_q.circ_row[s0n1_q];
-              circ2_q  <= ctx_q.circ_row[s0n2_q];
-              state1_q <= ctx_q.circ_row[s0n1_q];
-              state2_q <= ctx_q.circ_row[s0n2_q];
+              circ1_q  <= ctx.circ_row[s0n1_q];
+              circ2_q  <= ctx.circ_row[s0n2_q];
+              state1_q <= ctx.circ_row[s0n1_q];
+              state2_q <= ctx.circ_row[s0n2_q];
               state_q  <= EN_PASS2;
             end
           end
@@ -432,10 +407,10 @@ module alc_enc
             state_q <= EN_PASS1_WAIT;
           end
           if ((state_q == EN_PASS1_WAIT) && m2_valid_q && m2_last_q) begin
-            circ1_q      <= ctx_q.circ_row[acc1_q^term1];
-            circ2_q      <= ctx_q.circ_row[acc2_q^term2];
-            state1_q     <= ctx_q.circ_row[acc1_q^term1];
-            state2_q     <= ctx_q.circ_row[acc2_q^term2];
+            circ1_q      <= ctx.circ_row[acc1_q^term1];
+            circ2_q      <= ctx.circ_row[acc2_q^term2];
+            state1_q     <= ctx.circ_row[acc1_q^term1];
+            state2_q     <= ctx.circ_row[acc2_q^term2];
             perm_start_q <= 1'b1;
             state_q      <= EN_PASS2;
           end
@@ -443,9 +418,9 @@ module alc_enc
 
         EN_PASS2, EN_PASS2_WAIT: begin
           if (pass2_beat) begin
-            state1_q <= alc_next_state(state1_q, drain_nat_dec_i, ctx_q.code.fb_taps);
-            state2_q <= alc_next_state(state2_q, couple2, ctx_q.code.fb_taps);
-            if (reenc_q) begin
+            state1_q <= alc_next_state(state1_q, drain_nat_dec_i, ctx.code.fb_taps);
+            state2_q <= alc_next_state(state2_q, couple2, ctx.code.fb_taps);
+            if (reenc) begin
               errors_q <= errors_q + ALC_ERRCNT_W'(mismatch_count);
             end
           end
@@ -453,17 +428,17 @@ module alc_enc
             state_q <= EN_PASS2_WAIT;
           end
           if ((state_q == EN_PASS2_WAIT) && pass2_beat && m2_last_q) begin
-            end_err_q <= reenc_q && ((alc_next_state(
-              state1_q, drain_nat_dec_i, ctx_q.code.fb_taps
+            end_err_q <= reenc && ((alc_next_state(
+              state1_q, drain_nat_dec_i, ctx.code.fb_taps
             ) != circ1_q) || (alc_next_state(
-              state2_q, couple2, ctx_q.code.fb_taps
+              state2_q, couple2, ctx.code.fb_taps
             ) != circ2_q));
             state_q <= EN_SUM;
           end
         end
 
         EN_SUM: begin
-          if (sum_ready_i) begin
+          if (sum_valid_o && sum_ready_i) begin
             state_q <= EN_WAIT;
           end
         end
@@ -489,12 +464,15 @@ module alc_enc
   end
 
   assign job_valid_o       = (state_q == EN_JOB);
-  assign job_status_o      = status_q;
-  assign job_half_iters_o  = half_iters_q;
-  assign job_write_o       = write_q;
+  assign job_status_o      = drain_status_i;
+  assign job_half_iters_o  = drain_half_iters_i;
+  assign job_write_o       = decoded;
   // The summary waits for the couple FIFO to empty, which matters only
-  // after an abort, when alc_out may reach its summary early.
-  assign sum_valid_o       = (state_q == EN_SUM) && !cpl_valid_o;
+  // after an abort, when alc_out may reach its summary early. It also waits
+  // for the end of the set-up of u_perm, because the record releases the
+  // half whose context u_perm reads. Only a job that is aborted or not
+  // decoded can wait here, for at most the 12 cycles of the set-up.
+  assign sum_valid_o       = (state_q == EN_SUM) && !cpl_valid_o && perm_valid;
   assign sum_end_err_o     = end_err_q;
   assign sum_chan_errors_o = errors_q;
 
@@ -503,12 +481,12 @@ module alc_enc
   // ==========================================================================
 
   `ALC_ASSERT_HANDSHAKE(a_enc_drain_hold, drain_valid_i, drain_ready_o, drain_ctx_i)
+  `ALC_ASSERT_IMPLY(a_enc_ctx_stable, state_q != EN_IDLE,
+                    $stable({drain_ctx_i, drain_status_i, drain_half_iters_i}))
   `ALC_ASSERT_HANDSHAKE(a_enc_job_hold, job_valid_o, job_ready_i, job_status_o)
   `ALC_ASSERT_HANDSHAKE(a_enc_sum_hold, sum_valid_o, sum_ready_i, sum_chan_errors_o)
   `ALC_ASSERT_IMPLY(a_enc_fifo_room, pass2_beat, 32'(fifo_count) < FifoDepth)
-  `ALC_ASSERT_IMPLY(
-    a_enc_lookup, take && decoded && drain_last_dec2_i && (drain_ctx_i.reenc_mode != ALC_REENC_OFF),
-    lookup_hit_i)
+  `ALC_ASSERT_IMPLY(a_enc_lookup, take && decoded && drain_last_dec2_i && reenc, lookup_hit_i)
   `ALC_ASSERT_IMPLY(a_enc_abort_no_read, abort_i, !drain_rd_o)
   `ALC_ASSERT(a_enc_done_wait, !drain_done_i || (state_q == EN_WAIT))
 

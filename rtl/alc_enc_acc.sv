@@ -19,14 +19,13 @@ module alc_enc_acc
   input  logic                           dw_swap_i,
   input  logic         [  ALC_RES_W-1:0] dw_nat_res_i,
   input  logic         [  ALC_RES_W-1:0] dw_ord_res_i,
-  // Only the ids, taps, period and N mod p are read.
+  // Only the taps, period and N mod p are read.
   // verilator lint_off UNUSEDSIGNAL
   input  alc_dec_ctx_t                   dec_ctx_i,
   // verilator lint_on UNUSEDSIGNAL
-  // result lookup by alc_enc
-  input  logic         [ ALC_RING_W-1:0] lookup_ring_i,
-  input  logic         [ ALC_SLOT_W-1:0] lookup_slot_i,
-  input  logic         [  ALC_TAG_W-1:0] lookup_tag_i,
+  input  logic                           dec_half_i,
+  // result lookup by alc_enc, for the draining half
+  input  logic                           lookup_half_i,
   output logic                           lookup_hit_o,
   output logic         [ALC_STATE_W-1:0] lookup_s0n1_o,
   output logic         [ALC_STATE_W-1:0] lookup_s0n2_o,
@@ -35,16 +34,14 @@ module alc_enc_acc
   input  logic                           lookup_release_i
 );
 
-  localparam int unsigned NumEntries = 2;
+  localparam int unsigned NumHalves = 2;
   localparam int unsigned NumPowers = ALC_MAX_PERIOD;
 
   typedef logic [ALC_STATE_W-1:0][ALC_STATE_W-1:0] matrix_t;
+  typedef matrix_t [NumPowers-1:0] powers_t;
 
   typedef struct packed {
     logic                   valid;
-    logic [ALC_RING_W-1:0]  ring;
-    logic [ALC_SLOT_W-1:0]  slot;
-    logic [ALC_TAG_W-1:0]   tag;
     logic [ALC_STATE_W-1:0] s0n1;
     logic [ALC_STATE_W-1:0] s0n2;
     logic                   dec2;
@@ -54,26 +51,24 @@ module alc_enc_acc
   // Powers of the zero-input map
   // ==========================================================================
 
-  // Column c of power e is G^e applied to unit vector c. The chain settles
-  // within NumPowers cycles of a context change, long before the first
-  // decision of a half-iteration.
-  matrix_t [NumPowers-1:0] power_q;
+  // Column c of power e is G^e applied to unit vector c. Each bit depends
+  // on the three feedback taps only, so the powers are formed without flops.
+  powers_t power;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_q <= '0;
-    end else begin
-      for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
-        power_q[0][column] <= ALC_STATE_W'(1) << column;
-      end
-      for (int unsigned exponent = 1; exponent < NumPowers; exponent++) begin
-        for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
-          power_q[exponent][column] <=
-            alc_next_state(power_q[exponent-1][column], 2'b00, dec_ctx_i.code.fb_taps);
-        end
+  function automatic powers_t powers_of(input logic [ALC_STATE_W-1:0] fb_taps);
+    powers_t                result;
+    logic [ALC_STATE_W-1:0] vector;
+    for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
+      vector = ALC_STATE_W'(1) << column;
+      for (int unsigned step = 0; step < NumPowers; step++) begin
+        result[step][column] = vector;
+        vector               = alc_next_state(vector, 2'b00, fb_taps);
       end
     end
-  end
+    return result;
+  endfunction
+
+  assign power = powers_of(dec_ctx_i.code.fb_taps);
 
   function automatic logic [ALC_STATE_W-1:0] apply(input matrix_t matrix,
                                                    input logic [ALC_STATE_W-1:0] vector);
@@ -155,9 +150,7 @@ module alc_enc_acc
   logic [ALC_STATE_W-1:0] work2_q;
   logic                   work_dec2_q;
   logic                   work_seen_q;
-  logic [ ALC_RING_W-1:0] work_ring_q;
-  logic [ ALC_SLOT_W-1:0] work_slot_q;
-  logic [  ALC_TAG_W-1:0] work_tag_q;
+  logic                   work_half_q;
   logic [ALC_STATE_W-1:0] done1_q;
   logic [ALC_STATE_W-1:0] done2_q;
   logic                   done_dec2_q;
@@ -170,8 +163,8 @@ module alc_enc_acc
   assign input1 = {dw_bits_q[1] ^ dw_bits_q[0], dw_bits_q[0], dw_bits_q[0]};
   assign input2 = {couple2[1] ^ couple2[0], couple2[0], couple2[0]};
 
-  assign term1 = apply(power_q[exponent_of(dw_nat_res_q, n_mod_p, period)], input1);
-  assign term2 = apply(power_q[exponent_of(dw_ord_res_q, n_mod_p, period)], input2);
+  assign term1 = apply(power[exponent_of(dw_nat_res_q, n_mod_p, period)], input1);
+  assign term2 = apply(power[exponent_of(dw_ord_res_q, n_mod_p, period)], input2);
 
   assign sum1 = work1_q ^ (dw_valid_q ? term1 : '0);
   assign sum2 = work2_q ^ ((dw_valid_q && work_dec2_q) ? term2 : '0);
@@ -182,9 +175,7 @@ module alc_enc_acc
       work2_q     <= '0;
       work_dec2_q <= 1'b0;
       work_seen_q <= 1'b0;
-      work_ring_q <= '0;
-      work_slot_q <= '0;
-      work_tag_q  <= '0;
+      work_half_q <= 1'b0;
       done1_q     <= '0;
       done2_q     <= '0;
       done_dec2_q <= 1'b0;
@@ -193,9 +184,7 @@ module alc_enc_acc
       work2_q     <= '0;
       work_dec2_q <= dec2_in_q;
       work_seen_q <= 1'b0;
-      work_ring_q <= dec_ctx_i.ring;
-      work_slot_q <= dec_ctx_i.slot;
-      work_tag_q  <= dec_ctx_i.tag;
+      work_half_q <= dec_half_i;
     end else begin
       work1_q <= sum1;
       work2_q <= sum2;
@@ -217,22 +206,17 @@ module alc_enc_acc
   // Results kept until drained
   // ==========================================================================
 
-  entry_t [NumEntries-1:0] entry_q;
-  logic                    oldest_q;
-  logic                    push;
-  logic                    push_slot;
-  logic   [NumEntries-1:0] match;
-  logic                    match_slot;
-  entry_t                  pushed;
+  // One entry per core half. A half is decoded again only after its drain,
+  // which releases the entry, so a push never meets a live result.
+  entry_t [NumHalves-1:0] entry_q;
+  logic                   push;
+  entry_t                 pushed;
 
   assign push = end_q && last_q && !start_q;
 
   always_comb begin
     pushed       = '0;
     pushed.valid = 1'b1;
-    pushed.ring  = work_ring_q;
-    pushed.slot  = work_slot_q;
-    pushed.tag   = work_tag_q;
     if (work_seen_q || dw_valid_q) begin
       pushed.s0n1 = sum1;
       pushed.s0n2 = sum2;
@@ -244,37 +228,15 @@ module alc_enc_acc
     end
   end
 
-  // a stale entry of an aborted job is overwritten first
-  always_comb begin
-    if (!entry_q[0].valid) begin
-      push_slot = 1'b0;
-    end else if (!entry_q[1].valid) begin
-      push_slot = 1'b1;
-    end else begin
-      push_slot = oldest_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned index = 0; index < NumEntries; index++) begin
-      match[index] = entry_q[index].valid && (entry_q[index].ring == lookup_ring_i) &&
-                     (entry_q[index].slot == lookup_slot_i) &&
-                     (entry_q[index].tag == lookup_tag_i);
-    end
-    match_slot = match[1];
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q  <= '0;
-      oldest_q <= 1'b0;
+      entry_q <= '0;
     end else begin
-      if (lookup_release_i && lookup_hit_o) begin
-        entry_q[match_slot].valid <= 1'b0;
+      if (lookup_release_i) begin
+        entry_q[lookup_half_i].valid <= 1'b0;
       end
       if (push) begin
-        entry_q[push_slot] <= pushed;
-        oldest_q           <= !push_slot;
+        entry_q[work_half_q] <= pushed;
       end
     end
   end
@@ -282,12 +244,13 @@ module alc_enc_acc
   // A half can be offered for draining in the cycle after its last hi_end,
   // before the result lands here, so the lookup is held off until then.
   assign lookup_busy_o = hi_end_i || end_q;
-  assign lookup_hit_o  = |match;
-  assign lookup_s0n1_o = entry_q[match_slot].s0n1;
-  assign lookup_s0n2_o = entry_q[match_slot].s0n2;
-  assign lookup_dec2_o = entry_q[match_slot].dec2;
+  assign lookup_hit_o  = entry_q[lookup_half_i].valid;
+  assign lookup_s0n1_o = entry_q[lookup_half_i].s0n1;
+  assign lookup_s0n2_o = entry_q[lookup_half_i].s0n2;
+  assign lookup_dec2_o = entry_q[lookup_half_i].dec2;
 
-  `ALC_ASSERT(a_acc_one_match, $onehot0(match))
+  `ALC_ASSERT_IMPLY(a_acc_push_free, push, !entry_q[work_half_q].valid)
+  `ALC_ASSERT_IMPLY(a_acc_release_other, lookup_release_i && push, lookup_half_i != work_half_q)
   `ALC_ASSERT(a_acc_start_end, !(hi_start_i && hi_end_i))
   `ALC_ASSERT_IMPLY(a_acc_res_range, dw_valid_i, dw_nat_res_i < dec_ctx_i.code.period)
   `ALC_ASSERT_IMPLY(a_acc_ord_range, dw_valid_q && work_dec2_q,

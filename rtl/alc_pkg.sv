@@ -271,8 +271,6 @@ package alc_pkg;
   // decode port, read in alc_core and by alc_enc_acc
   typedef struct packed {
     logic [ALC_TAG_W-1:0]                          tag;
-    logic [ALC_RING_W-1:0]                         ring;
-    logic [ALC_SLOT_W-1:0]                         slot;
     logic [ALC_COUNT_W-1:0]                        n_couples;
     logic [ALC_ITER_W-1:0]                         iterations;
     alc_es_mode_e                                  es_mode;
@@ -324,8 +322,6 @@ package alc_pkg;
   function automatic alc_dec_ctx_t alc_dec_view(input alc_job_ctx_t ctx);
     alc_dec_ctx_t view;
     view.tag        = ctx.tag;
-    view.ring       = ctx.ring;
-    view.slot       = ctx.slot;
     view.n_couples  = ctx.n_couples;
     view.iterations = ctx.iterations;
     view.es_mode    = ctx.es_mode;

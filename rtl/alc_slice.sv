@@ -97,9 +97,6 @@ module alc_slice
   // Re-encoder towards output
   // ==========================================================================
 
-  logic            [     ALC_RING_W-1:0] lookup_ring;
-  logic            [     ALC_SLOT_W-1:0] lookup_slot;
-  logic            [      ALC_TAG_W-1:0] lookup_tag;
   logic                                  lookup_hit;
   logic            [    ALC_STATE_W-1:0] lookup_s0n1;
   logic            [    ALC_STATE_W-1:0] lookup_s0n2;
@@ -129,6 +126,7 @@ module alc_slice
 
   alc_half_state_e [      NumHalves-1:0] half_state;
   logic                                  load_ptr;
+  logic                                  dec_ptr;
   logic                                  drain_ptr;
   logic                                  disp_ptr_q;
   logic                                  dispatch;
@@ -277,6 +275,7 @@ module alc_slice
     .abort_i           (kill_q),
     .half_state_o      (half_state),
     .load_ptr_o        (load_ptr),
+    .dec_ptr_o         (dec_ptr),
     .drain_ptr_o       (drain_ptr),
     .hi_start_o        (hi_start),
     .hi_dec2_o         (hi_dec2),
@@ -327,9 +326,8 @@ module alc_slice
     .dw_nat_res_i    (dw_nat_res),
     .dw_ord_res_i    (dw_ord_res),
     .dec_ctx_i       (dec_ctx),
-    .lookup_ring_i   (lookup_ring),
-    .lookup_slot_i   (lookup_slot),
-    .lookup_tag_i    (lookup_tag),
+    .dec_half_i      (dec_ptr),
+    .lookup_half_i   (drain_ptr),
     .lookup_hit_o    (lookup_hit),
     .lookup_s0n1_o   (lookup_s0n1),
     .lookup_s0n2_o   (lookup_s0n2),
@@ -355,9 +353,6 @@ module alc_slice
     .drain_sys_i       (drain_sys),
     .drain_par2_i      (drain_par2),
     .drain_done_i      (drain_done),
-    .lookup_ring_o     (lookup_ring),
-    .lookup_slot_o     (lookup_slot),
-    .lookup_tag_o      (lookup_tag),
     .lookup_hit_i      (lookup_hit),
     .lookup_s0n1_i     (lookup_s0n1),
     .lookup_s0n2_i     (lookup_s0n2),

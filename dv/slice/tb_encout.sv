@@ -85,9 +85,7 @@ module tb_encout;
   alc_par2_word_t                    drain_par2;
   logic                              drain_done;
 
-  logic           [  ALC_RING_W-1:0] lookup_ring;
-  logic           [  ALC_SLOT_W-1:0] lookup_slot;
-  logic           [   ALC_TAG_W-1:0] lookup_tag;
+  logic                              job_half;
   logic                              lookup_hit;
   logic           [ ALC_STATE_W-1:0] lookup_s0n1;
   logic           [ ALC_STATE_W-1:0] lookup_s0n2;
@@ -138,9 +136,8 @@ module tb_encout;
     .dw_nat_res_i    (dw_nat_res),
     .dw_ord_res_i    (dw_ord_res),
     .dec_ctx_i       (dec_ctx),
-    .lookup_ring_i   (lookup_ring),
-    .lookup_slot_i   (lookup_slot),
-    .lookup_tag_i    (lookup_tag),
+    .dec_half_i      (job_half),
+    .lookup_half_i   (job_half),
     .lookup_hit_o    (lookup_hit),
     .lookup_s0n1_o   (lookup_s0n1),
     .lookup_s0n2_o   (lookup_s0n2),
@@ -166,9 +163,6 @@ module tb_encout;
     .drain_sys_i       (drain_sys),
     .drain_par2_i      (drain_par2),
     .drain_done_i      (drain_done),
-    .lookup_ring_o     (lookup_ring),
-    .lookup_slot_o     (lookup_slot),
-    .lookup_tag_o      (lookup_tag),
     .lookup_hit_i      (lookup_hit),
     .lookup_s0n1_i     (lookup_s0n1),
     .lookup_s0n2_i     (lookup_s0n2),
@@ -414,6 +408,7 @@ module tb_encout;
     bit           drained_at_record;
 
     case_errors = errors;
+    job_half    = !job_half;
     h = alc_dpi_new();
     tb_prof_dvbrcs(h, n, p0, p1, p2, p3);
     alc_dpi_prof_set(h, "crc_len", 0, crc_len);
@@ -718,6 +713,7 @@ module tb_encout;
     dec_ctx      = '0;
     drain_valid  = 1'b0;
     drain_ctx    = '0;
+    job_half     = 1'b0;
     drain_status = ALC_ST_OK;
     abort        = 1'b0;
     abort_status = ALC_ST_ABORTED;
