@@ -213,6 +213,11 @@ The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
 descriptor's addresses, and their other bits are zero. Validation rejects
 every job that uses an address outside that range.
 
+alc_core stores the context of a half without the address bits below bit 4
+and without the bits of n_couples, P0 and Q0 to Q3 that MAX_COUPLES leaves
+unused (10 and 9 bits are kept at 512 couples). Validation keeps those bits
+zero, and assertions at the dispatch port check it.
+
 5. alc_core
 ===========
 
@@ -231,7 +236,7 @@ on all three. The table below lists the types and their fields.
      - n_couples, llr_width, lsb_scale, replicas, llr_addr, mask
    * - dec_ctx_o
      - alc_dec_ctx_t
-     - ring, slot, n_couples, iterations, es_mode, code, perm, scale, crc
+     - n_couples, iterations, es_mode, code, perm, scale, crc
    * - drain_ctx_o
      - alc_drain_ctx_t
      - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code as alc_enc_code_t (taps, period, swap_en), perm, mask, circ_row, crc
@@ -273,9 +278,9 @@ on all three. The table below lists the types and their fields.
    * - half_state_o[2] (alc_half_state_e)
      - out
      - state of each half
-   * - load_ptr_o, drain_ptr_o
+   * - load_ptr_o, dec_ptr_o, drain_ptr_o
      - out
-     - the half that loads next and the half that drains next
+     - the half that loads next, decodes next and drains next
 
 An aborted half follows its state. A LOADING half ends when alc_derm reports
 ABORTED. A READY half becomes DECODED with status ABORTED in its decode turn.
@@ -329,10 +334,10 @@ before the CRC verdict. An aborted job sends no hi_end_o.
      - the oldest DECODED half is offered; taking it makes it DRAINING
    * - drain_ctx_o (alc_drain_ctx_t)
      - out
-     - its context
+     - its context, held from the handshake until drain_done_i
    * - drain_status_o (alc_status_e), drain_half_iters_o[6], drain_last_dec2_o
      - out
-     - OK, NOT_CONVERGED, LLR_READ_ERR or ABORTED; half-iterations run; last one was decoder 2
+     - OK, NOT_CONVERGED, LLR_READ_ERR or ABORTED; half-iterations run; last one was decoder 2. The status and count are held like the context.
    * - drain_rd_i, drain_nat_addr_i, drain_int_addr_i
      - in
      - read couple k and couple pi(j) of the DRAINING half
@@ -434,10 +439,13 @@ checks this bound at ``N`` = 48, 64 and 752 with ``W`` = 32 and
 7. alc_enc, alc_enc_acc and alc_out
 ===================================
 
-alc_enc_acc keeps up to two pass-1 results, matched by ring, slot and tag.
-alc_enc looks its job up (lookup_* ports) when it takes a half from the drain
-port and releases the entry when done. It then streams couples to alc_out on
-three valid/ready links, listed below.
+alc_enc_acc keeps one pass-1 result per half. It writes the entry of the
+DECODING half (dec_ptr_o) at the job's last hi_end_o and offers the entry of
+the draining half (drain_ptr_o) on its lookup ports. alc_enc reads the entry
+when it takes a half from the drain port, which releases it. A half is
+decoded again only after its drain, so an entry is never overwritten while
+it is live. alc_enc then streams couples to alc_out on three valid/ready
+links, listed below.
 
 .. list-table:: alc_enc towards alc_out
    :header-rows: 1
@@ -455,10 +463,15 @@ three valid/ready links, listed below.
      - sum_valid, sum_ready, sum_end_err, sum_chan_errors
      - end-state check and channel error count, after the last couple
 
-alc_out takes the tag, ring, slot, both output addresses, the re-encoding
-mode and the CRC configuration from drain_ctx in the cycle alc_enc takes the
-half (drain_valid and drain_ready both high). alc_out is idle in that cycle,
-and the job link carries no context.
+alc_enc and alc_out read their job fields from drain_ctx while the half is
+DRAINING, without a copy. alc_out forms each burst address from the output
+address on drain_ctx and the beats already requested, and it loads the CRC
+configuration in the cycle alc_enc takes the half (drain_valid and
+drain_ready both high). alc_out is idle in that cycle, and the job link
+carries no context. Because the record frees the half, alc_enc holds its
+summary until the set-up of its alc_perm, at most 12 cycles after the take
+or after the start of pass 2, has ended. Only a job that is aborted or not
+decoded can reach its summary that early.
 
 alc_out raises drain_done once the record has been handed over, to both
 alc_core and alc_enc.

@@ -374,7 +374,10 @@ measured them. Rows 9, 35 and 36 left the table because their lines were
 gone after the merge, and rows 38 to 40 were drawn in their place. Rows 11
 and 17 matched a reset assignment nearer their recorded line after the
 merge, so their line numbers were moved to the assignments they were drawn
-from and the two rows were run again. Every enabled row is killed.
+from and the two rows were run again. Later changes to alc_core,
+alc_core_ctrl, alc_enc and alc_enc_acc moved the lines of rows 5, 8, 11, 24,
+25 and 38, so their recorded lines were updated and the six rows were run
+again with dv/mutants/run.sh. Every enabled row is killed.
 
 ====  ===========================  ============  ========  ========
 Row   Line                         Test          Status    Result
@@ -383,12 +386,12 @@ Row   Line                         Test          Status    Result
 2     alc_jobq_fetch.sv:496        test-ctrl     enabled   killed
 3     alc_siso.sv:267              test-siso     enabled   killed
 4     alc_csr.sv:379               test-ctrl     enabled   killed
-5     alc_enc_acc.sv:275           test-slice    enabled   killed
+5     alc_enc_acc.sv:238           test-slice    enabled   killed
 6     alc_rem.sv:54                test-ctrl     enabled   killed
 7     alc_csr.sv:548               test-ctrl     enabled   killed
-8     alc_core_ctrl.sv:370         test-core     enabled   killed
+8     alc_core_ctrl.sv:317         test-core     enabled   killed
 10    alc_derm.sv:823              test-slice    enabled   killed
-11    alc_enc.sv:219               test-slice    enabled   killed
+11    alc_enc.sv:200               test-slice    enabled   killed
 13    alc_derm.sv:361              test-mutkill  enabled   killed
 15    alc_ext.sv:145               test-siso     enabled   killed
 16    alc_csr.sv:200               test-ctrl     enabled   killed
@@ -396,8 +399,8 @@ Row   Line                         Test          Status    Result
 18    alc_jobq_fetch.sv:78         test-ctrl     enabled   killed
 22    alc_derm.sv:388              test-slice    enabled   killed
 23    alc_derm.sv:398              test-mutkill  enabled   killed
-24    alc_core.sv:437              test-core     enabled   killed
-25    alc_enc_acc.sv:193           test-slice    enabled   killed
+24    alc_core.sv:440              test-core     enabled   killed
+25    alc_enc_acc.sv:184           test-slice    enabled   killed
 26    alc_jobq_fetch.sv:204        test-ctrl     enabled   killed
 27    alc_dma_rd.sv:221            test-dma      enabled   killed
 28    alc_jobq_fetch.sv:80         test-ctrl     enabled   killed
@@ -406,7 +409,7 @@ Row   Line                         Test          Status    Result
 33    alc_derm.sv:362              test-slice    enabled   killed
 34    alc_jobq_valid.sv:155        test-ctrl     enabled   killed
 37    alc_derm.sv:391              test-slice    enabled   killed
-38    alc_core_ctrl.sv:331         test-core     enabled   killed
+38    alc_core_ctrl.sv:278         test-core     enabled   killed
 39    alc_core_fetch.sv:232        test-core     enabled   killed
 40    alc_jobq_valid.sv:331        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
