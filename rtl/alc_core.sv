@@ -36,6 +36,7 @@ module alc_core
   // half owners
   output alc_half_state_e [1:0] half_state_o,
   output logic                  load_ptr_o,
+  output logic                  dec_ptr_o,
   output logic                  drain_ptr_o,
 
   // decision writes
@@ -129,7 +130,9 @@ module alc_core
   logic                            crc_done;
   logic                            crc_pass;
 
-  alc_core_ctrl u_ctrl (
+  alc_core_ctrl #(
+    .MAX_COUPLES(MAX_COUPLES)
+  ) u_ctrl (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .disp_valid_i      (disp_valid_i),
@@ -583,6 +586,7 @@ module alc_core
 
   assign half_state_o    = half_state;
   assign load_ptr_o      = load_ptr;
+  assign dec_ptr_o       = dec_ptr;
   assign drain_ptr_o     = drain_ptr;
 
   // ==========================================================================

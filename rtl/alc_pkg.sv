@@ -271,8 +271,6 @@ package alc_pkg;
   // decode port, read in alc_core and by alc_enc_acc
   typedef struct packed {
     logic [ALC_TAG_W-1:0]                          tag;
-    logic [ALC_RING_W-1:0]                         ring;
-    logic [ALC_SLOT_W-1:0]                         slot;
     logic [ALC_COUNT_W-1:0]                        n_couples;
     logic [ALC_ITER_W-1:0]                         iterations;
     alc_es_mode_e                                  es_mode;
@@ -324,8 +322,6 @@ package alc_pkg;
   function automatic alc_dec_ctx_t alc_dec_view(input alc_job_ctx_t ctx);
     alc_dec_ctx_t view;
     view.tag        = ctx.tag;
-    view.ring       = ctx.ring;
-    view.slot       = ctx.slot;
     view.n_couples  = ctx.n_couples;
     view.iterations = ctx.iterations;
     view.es_mode    = ctx.es_mode;
@@ -372,6 +368,24 @@ package alc_pkg;
     end
     kept_ctx.dec_addr  = ctx.dec_addr & kept;
     kept_ctx.code_addr = ctx.code_addr & kept;
+    return kept_ctx;
+  endfunction
+
+  // Validation admits N up to the build's MAX_COUPLES and P0 and Q0 to Q3
+  // below N, so their upper bits are zero and need no flops either.
+  function automatic alc_job_ctx_t alc_job_kept_sizes(input alc_job_ctx_t ctx,
+                                                      input int unsigned max_couples);
+    alc_job_ctx_t kept_ctx;
+    alc_count_t   count_kept;
+    alc_index_t   index_kept;
+    count_kept = ALC_COUNT_W'((64'd1 << $clog2(max_couples + 1)) - 64'd1);
+    index_kept = ALC_INDEX_W'((64'd1 << $clog2(max_couples)) - 64'd1);
+    kept_ctx = ctx;
+    kept_ctx.n_couples = ctx.n_couples & count_kept;
+    kept_ctx.perm.p0   = ctx.perm.p0 & index_kept;
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      kept_ctx.perm.q[lane] = ctx.perm.q[lane] & index_kept;
+    end
     return kept_ctx;
   endfunction
 
