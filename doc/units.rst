@@ -170,7 +170,9 @@ keeps 16 cores from deadlocking on the eight write slots.
      - CTRL.DISPATCH_HOLD
 
 A completion-write error reaches alc_csr as an err_event_i with valid low,
-carrying the slot and tag, in the same cycle as irq_event_i.cwrite_err.
+carrying the slot and tag, in the same cycle as irq_event_i.cwrite_err. The
+fields of err_event_i are defined only in a cycle with valid or with
+irq_event_i.cwrite_err, and they can be unknown after reset.
 
 alc_jobq takes a reference in the same cycle it sees the profile enabled,
 before it reads any table word, and drops it when the profile's words have
@@ -210,7 +212,8 @@ reference held.
      - watchdog limit, 0 disables
 
 The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
-descriptor's addresses, and their other bits are zero. Validation rejects
+descriptor's addresses, and their other bits are zero. disp_ctx_i is defined
+only in a cycle with disp_valid_i, and it can be unknown after reset. Validation rejects
 every job that uses an address outside that range.
 
 5. alc_core

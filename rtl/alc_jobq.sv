@@ -243,12 +243,17 @@ module alc_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= 1'b0;
-      held_q       <= '0;
     end else if (job_valid && !held_valid_q) begin
       held_valid_q <= 1'b1;
-      held_q       <= alc_job_kept_addrs(job, ADDR_WIDTH);
     end else if ((dispatch && !direct) || (local_held && local_ready)) begin
       held_valid_q <= 1'b0;
+    end
+  end
+
+  // The held job is payload behind held_valid_q and carries no reset.
+  always_ff @(posedge clk_i) begin
+    if (job_valid && !held_valid_q) begin
+      held_q <= alc_job_kept_addrs(job, ADDR_WIDTH);
     end
   end
 

@@ -94,12 +94,11 @@ module alc_jobq_cmpl
       .grant_valid_o(grant_valid)
   );
 
+  // the grant is one-hot, so the sources are merged by AND-OR
   always_comb begin
-    granted = local_i;
+    granted = local_i & {$bits(alc_record_t) {source_grant[NUM_CORES]}};
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (source_grant[core]) begin
-        granted = rec_i[core];
-      end
+      granted = granted | (rec_i[core] & {$bits(alc_record_t) {source_grant[core]}});
     end
   end
 
@@ -193,13 +192,11 @@ module alc_jobq_cmpl
       state_q <= C_IDLE;
       prod_q  <= '0;
       cwerr_q <= 1'b0;
-      addr_q  <= '0;
     end else begin
       unique case (state_q)
         C_IDLE: begin
           if (start) begin
             state_q <= C_REQ;
-            addr_q  <= cring_cfg_i.base + (ALC_ADDR_W'(prod_q) << RecordShift);
           end
         end
         C_REQ: begin
@@ -234,6 +231,13 @@ module alc_jobq_cmpl
     end
   end
 
+  // the address is payload behind state_q and carries no reset
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      addr_q <= cring_cfg_i.base + (ALC_ADDR_W'(prod_q) << RecordShift);
+    end
+  end
+
   assign wr_req_valid_o = (state_q == C_REQ);
   assign wr_req_o.addr  = addr_q;
   assign wr_req_o.len   = '0;
@@ -246,7 +250,9 @@ module alc_jobq_cmpl
   // Events
   // ==========================================================================
 
-  logic head_error;
+  logic           head_error;
+  logic           err_valid_q;
+  alc_err_event_t err_info_q;
 
   assign head_error = (head.status >= ALC_ST_BAD_LENGTH);
 
@@ -255,18 +261,29 @@ module alc_jobq_cmpl
       record_done_o <= 1'b0;
       job_err_o     <= 1'b0;
       cwrite_err_o  <= 1'b0;
-      err_event_o   <= '0;
+      err_valid_q   <= 1'b0;
     end else begin
-      record_done_o      <= written;
-      job_err_o          <= written && head_error;
-      cwrite_err_o       <= failed;
-      err_event_o.valid  <= written && head_error;
-      err_event_o.status <= head.status;
-      err_event_o.ring   <= head.ring;
-      err_event_o.tag    <= head.tag;
-      // a failed record write reports its completion slot instead
-      err_event_o.slot   <= failed ? prod_q : head.slot;
+      record_done_o <= written;
+      job_err_o     <= written && head_error;
+      cwrite_err_o  <= failed;
+      err_valid_q   <= written && head_error;
     end
+  end
+
+  // The event fields follow the unreset queue head, so they carry no reset
+  // either and are read only with an event.
+  always_ff @(posedge clk_i) begin
+    err_info_q.valid  <= 1'b0;
+    err_info_q.status <= head.status;
+    err_info_q.ring   <= head.ring;
+    err_info_q.tag    <= head.tag;
+    // a failed record write reports its completion slot instead
+    err_info_q.slot   <= failed ? prod_q : head.slot;
+  end
+
+  always_comb begin
+    err_event_o       = err_info_q;
+    err_event_o.valid = err_valid_q;
   end
 
   // ==========================================================================
