@@ -30,14 +30,10 @@ module alc_gcd #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_q       <= '0;
-      b_q       <= '0;
       busy_q    <= 1'b0;
       done_q    <= 1'b0;
       coprime_q <= 1'b0;
     end else if (start_i) begin
-      a_q       <= a_i;
-      b_q       <= b_i;
       done_q    <= 1'b0;
       coprime_q <= 1'b0;
       if (!a_i[0] && !b_i[0]) begin
@@ -46,12 +42,20 @@ module alc_gcd #(
       end else begin
         busy_q <= 1'b1;
       end
-    end else if (busy_q) begin
-      if (finished) begin
-        busy_q    <= 1'b0;
-        done_q    <= 1'b1;
-        coprime_q <= ((a_q | b_q) == WIDTH'(1));
-      end else if (!a_q[0]) begin
+    end else if (busy_q && finished) begin
+      busy_q    <= 1'b0;
+      done_q    <= 1'b1;
+      coprime_q <= ((a_q | b_q) == WIDTH'(1));
+    end
+  end
+
+  // the operands are payload behind busy_q and carry no reset
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      a_q <= a_i;
+      b_q <= b_i;
+    end else if (busy_q && !finished) begin
+      if (!a_q[0]) begin
         a_q <= a_q >> 1;
       end else if (!b_q[0]) begin
         b_q <= b_q >> 1;

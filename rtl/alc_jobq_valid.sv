@@ -191,8 +191,8 @@ module alc_jobq_valid
 
   logic                                  rem_start;
   logic [   NumRems-1:0][ValueWidth-1:0] rem_value;
-  logic [   NumRems-1:0]                 rem_busy;
-  logic [   NumRems-1:0]                 rem_done;
+  logic                                  rem_busy;
+  logic                                  rem_done;
   logic [   NumRems-1:0][ ALC_RES_W-1:0] rem_result;
   logic                                  gcd_start;
   logic [ValueWidth-1:0]                 gcd_modulus;
@@ -207,31 +207,30 @@ module alc_jobq_valid
 
   // N, P0 and Q0 to Q3 modulo the trellis period. N is at most MAX_COUPLES
   // here, and a P0 or Q that does not fit fails the range check anyway, so
-  // the operands are cut to the width of MAX_COUPLES.
+  // the operands are cut to the width of MAX_COUPLES. Q3 is written with the
+  // start, and the unit reads its operands from the context only after it.
   always_comb begin
     rem_value[0] = ValueWidth'(ctx_q.n_couples);
     rem_value[1] = ValueWidth'(ctx_q.perm.p0);
-    for (int unsigned index = 0; index < 3; index++) begin
+    for (int unsigned index = 0; index < 4; index++) begin
       rem_value[2+index] = ValueWidth'(ctx_q.perm.q[index]);
     end
-    rem_value[5] = ValueWidth'(prof_rd_data_i[ALC_INDEX_W-1:0]);
   end
 
-  for (genvar index = 0; index < NumRems; index++) begin : g_rem
-    alc_rem #(
-        .VALUE_WIDTH  (ValueWidth),
-        .DIVISOR_WIDTH(ALC_RES_W)
-    ) u_rem (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (rem_start),
-        .value_i  (rem_value[index]),
-        .divisor_i(ctx_q.code.period),
-        .busy_o   (rem_busy[index]),
-        .done_o   (rem_done[index]),
-        .rem_o    (rem_result[index])
-    );
-  end
+  alc_rem #(
+      .NUM_VALUES   (NumRems),
+      .VALUE_WIDTH  (ValueWidth),
+      .DIVISOR_WIDTH(ALC_RES_W)
+  ) u_rem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (rem_start),
+      .value_i  (rem_value),
+      .divisor_i(ctx_q.code.period),
+      .busy_o   (rem_busy),
+      .done_o   (rem_done),
+      .rem_o    (rem_result)
+  );
 
   assign gcd_modulus = (ctx_q.n_couples[1:0] == 2'd0) ? ValueWidth'(ctx_q.n_couples >> 2) :
                                                          ValueWidth'(ctx_q.n_couples);
@@ -266,7 +265,7 @@ module alc_jobq_valid
   logic                               circ_bad;
   alc_status_e                        verdict;
 
-  assign rems_ready = (&rem_done) && !(|rem_busy);
+  assign rems_ready = rem_done && !rem_busy;
   assign n_value    = ctx_q.n_couples;
 
   always_comb begin
@@ -342,6 +341,7 @@ module alc_jobq_valid
   alc_status_e       entry_status;
   logic              req_fire;
   logic              read_done;
+  logic              verdict_ready;
   logic        [1:0] q_index;
   logic        [1:0] scale_index;
   logic        [2:0] pattern_index;
@@ -382,6 +382,7 @@ module alc_jobq_valid
   assign prof_rd_addr_o = {profile_q, step_word(req_step_q, mask_idx_q, rem_result[0])};
   assign req_fire = prof_rd_valid_o && prof_rd_ready_i;
   assign read_done = ret_take && (ret_step_q == StepWidth'(NumSteps - 1));
+  assign verdict_ready = (state_q == V_CHECK) && gcd_done && !gcd_busy && addrs_done_q;
 
   // dropped once the last table word sits in the context
   assign prof_drop_o = read_done;
@@ -390,24 +391,15 @@ module alc_jobq_valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= V_IDLE;
-      static_q     <= '0;
-      profile_q    <= '0;
-      mask_idx_q   <= '0;
       req_step_q   <= '0;
       ret_step_q   <= '0;
-      circ_valid_q <= '0;
-      status_q     <= ALC_ST_OK;
       addrs_done_q <= 1'b0;
     end else begin
       unique case (state_q)
         V_IDLE: begin
           if (desc_take) begin
-            static_q   <= entry_static;
-            profile_q  <= desc_i.profile;
-            mask_idx_q <= desc_i.mask;
             req_step_q <= '0;
             ret_step_q <= '0;
-            status_q   <= entry_status;
             state_q    <= entry_reject ? V_REJECT : V_READ;
           end
         end
@@ -418,9 +410,6 @@ module alc_jobq_valid
           end
           if (ret_take) begin
             ret_step_q <= ret_step_q + 1'b1;
-            if (ret_step_q == StepWidth'(StepCircValid)) begin
-              circ_valid_q <= prof_rd_data_i[6:0];
-            end
           end
           if (read_done) begin
             state_q <= V_CHECK;
@@ -428,9 +417,8 @@ module alc_jobq_valid
         end
 
         V_CHECK: begin
-          if (gcd_done && !gcd_busy && addrs_done_q) begin
-            status_q <= verdict;
-            state_q  <= (verdict == ALC_ST_OK) ? V_JOB : V_REJECT;
+          if (verdict_ready) begin
+            state_q <= (verdict == ALC_ST_OK) ? V_JOB : V_REJECT;
           end
         end
 
@@ -450,12 +438,30 @@ module alc_jobq_valid
       // address beats arrive in any state after the take
       if (desc_take) begin
         addrs_done_q <= 1'b0;
-      end else if (desc_beat_valid_i) begin
-        static_q.addr_bad <= static_q.addr_bad || beat_addr_bad;
-        if (desc_beat_index_i == BeatWidth'(ALC_DESC_BEATS - 1)) begin
-          addrs_done_q <= 1'b1;
-        end
+      end else if (desc_beat_valid_i && (desc_beat_index_i == BeatWidth'(ALC_DESC_BEATS - 1))) begin
+        addrs_done_q <= 1'b1;
       end
+    end
+  end
+
+  // The checks, the profile reference and the outcome are payload behind
+  // state_q and carry no reset.
+  always_ff @(posedge clk_i) begin
+    if (desc_take) begin
+      static_q   <= entry_static;
+      profile_q  <= desc_i.profile;
+      mask_idx_q <= desc_i.mask;
+      status_q   <= entry_status;
+    end else if (desc_beat_valid_i) begin
+      static_q.addr_bad <= static_q.addr_bad || beat_addr_bad;
+    end
+
+    if (ret_take && (ret_step_q == StepWidth'(StepCircValid))) begin
+      circ_valid_q <= prof_rd_data_i[6:0];
+    end
+
+    if (verdict_ready) begin
+      status_q <= verdict;
     end
   end
 
@@ -526,10 +532,9 @@ module alc_jobq_valid
     if (read_done) begin
       ctx_q.perm.n_mod_p  <= rem_result[0];
       ctx_q.perm.p0_mod_p <= rem_result[1];
-      for (int unsigned index = 0; index < 3; index++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
         ctx_q.perm.q_mod_p[index] <= rem_result[2+index];
       end
-      ctx_q.perm.q_mod_p[3] <= rem_result[5];
     end
   end
 

@@ -55,11 +55,11 @@ prep -top alc_fv_jobq
 # remainder and gcd units. Any descriptor and profile can come from
 # memory, so this only widens the behaviour and leaves the ring, slot and
 # handshake paths intact. The checks inside the freed units go with them.
-once: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-rings: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-deep: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-wrap: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
-deep: delete t:$check n:u_dut.u_valid.g_rem* n:u_dut.u_valid.u_gcd.* n:u_dut.u_valid.a_valid_check_steps %u %i
+once: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+rings: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+deep: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+wrap: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+deep: delete t:$check n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* n:u_dut.u_valid.a_valid_check_steps %u %i
 
 # The unbounded proof keeps the harness checks that the census makes
 # inductive. The 32-bit pass count wraps, so its order check is replaced by
