@@ -169,13 +169,18 @@ module alc_jobq_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-      req_q       <= '0;
     end else if (issue) begin
       req_valid_q <= 1'b1;
-      req_q.addr  <= ring_cfg_i[issue_ring].base + (ALC_ADDR_W'(issue_slot) << DescShift);
-      req_q.len   <= ALC_LEN_W'(ALC_DESC_BEATS - 1);
     end else if (rd_req_ready_i) begin
       req_valid_q <= 1'b0;
+    end
+  end
+
+  // the request is payload behind req_valid_q and carries no reset
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      req_q.addr <= ring_cfg_i[issue_ring].base + (ALC_ADDR_W'(issue_slot) << DescShift);
+      req_q.len  <= ALC_LEN_W'(ALC_DESC_BEATS - 1);
     end
   end
 
@@ -237,22 +242,26 @@ module alc_jobq_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q       <= 1'b0;
-      beat_q       <= '0;
-      err_q        <= 1'b0;
-      entry_slot_q <= '0;
-      entry_err_q  <= '0;
+      live_q <= 1'b0;
+      beat_q <= '0;
+      err_q  <= 1'b0;
     end else begin
       live_q <= 1'b1;
       if (beat_take) begin
         beat_q <= beat_q + 1'b1;
         err_q  <= err_q || rd_beat_i.err;
         if (burst_done) begin
-          err_q                          <= 1'b0;
-          entry_slot_q[order_head.index] <= order_head.slot;
-          entry_err_q[order_head.index]  <= err_q || rd_beat_i.err;
+          err_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // slot and error of a buffer are payload behind used_q and carry no reset
+  always_ff @(posedge clk_i) begin
+    if (burst_done) begin
+      entry_slot_q[order_head.index] <= order_head.slot;
+      entry_err_q[order_head.index]  <= err_q || rd_beat_i.err;
     end
   end
 
