@@ -178,7 +178,10 @@ alc_jobq takes a reference in the same cycle it sees the profile enabled,
 before it reads any table word, and drops it when the profile's words have
 been copied into the job's own context (or the descriptor is rejected).
 A take and a disable in the same cycle leave the profile disabled with the
-reference held.
+reference held. alc_jobq holds at most one reference at any time, because it
+validates one descriptor at a time and drops the reference before the next
+take. alc_csr therefore keeps the referenced profile rather than a count per
+profile, and REFS reads 0 or 1.
 
 4. alc_jobq and alc_slice
 =========================

@@ -250,7 +250,6 @@ module alc_csr
 
   logic        [ALC_NUM_PROFILES-1:0]               prof_enable;
   logic        [ALC_NUM_PROFILES-1:0][RefWidth-1:0] prof_refs;
-  logic        [       DataWidth-1:0]               wr_value;
 
   // ==========================================================================
   // Handshakes
@@ -325,7 +324,7 @@ module alc_csr
   assign wr_ram_write = (wr_state_q == WR_RAM_WRITE);
   assign rd_ram_want = (rd_state_q == RD_RAM_READ);
   assign prof_enable_write = wr_commit && (wr_decode.area == AREA_PROFILE) &&
-                             (wr_decode.prof_word == ProfCtrl);
+                             (wr_decode.prof_word == ProfCtrl) && w_strb_q[0];
 
   alc_csr_prof #(
       .REF_WIDTH(RefWidth)
@@ -353,7 +352,7 @@ module alc_csr
       .ram_rdata_o         (ram_rdata),
       .enable_write_i      (prof_enable_write),
       .enable_profile_i    (wr_decode.profile),
-      .enable_value_i      (wr_value[0]),
+      .enable_value_i      (w_data_q[0]),
       .prof_enabled_o      (prof_enable),
       .prof_refs_o         (prof_refs)
   );
@@ -366,24 +365,17 @@ module alc_csr
     if (!rst_ni) begin
       live_q     <= 1'b0;
       aw_held_q  <= 1'b0;
-      aw_addr_q  <= '0;
       w_held_q   <= 1'b0;
-      w_data_q   <= '0;
-      w_strb_q   <= '0;
       wr_state_q <= WR_IDLE;
-      wr_merge_q <= '0;
       b_resp_q   <= RespOkay;
     end else begin
       live_q <= 1'b1;
 
       if (s_axil_awvalid_i && s_axil_awready_o) begin
         aw_held_q <= 1'b1;
-        aw_addr_q <= s_axil_awaddr_i;
       end
       if (s_axil_wvalid_i && s_axil_wready_o) begin
         w_held_q <= 1'b1;
-        w_data_q <= s_axil_wdata_i;
-        w_strb_q <= s_axil_wstrb_i;
       end
 
       unique case (wr_state_q)
@@ -391,7 +383,6 @@ module alc_csr
           if (wr_start) begin
             b_resp_q <= wr_refused ? RespSlvErr : RespOkay;
             if (!wr_refused && wr_decode.table_word) begin
-              wr_merge_q <= w_data_q;
               wr_state_q <= (w_strb_q == '1) ? WR_RAM_WRITE : WR_RAM_READ;
             end else begin
               wr_state_q <= WR_RESP;
@@ -404,7 +395,6 @@ module alc_csr
           end
         end
         WR_RAM_MERGE: begin
-          wr_merge_q <= strobe_merge(ram_rdata, w_data_q, w_strb_q);
           wr_state_q <= WR_RAM_WRITE;
         end
         WR_RAM_WRITE: begin
@@ -423,6 +413,23 @@ module alc_csr
     end
   end
 
+  // The captured request and the merged table word are payload behind the
+  // held flags and the write state, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    if (s_axil_awvalid_i && s_axil_awready_o) begin
+      aw_addr_q <= s_axil_awaddr_i;
+    end
+    if (s_axil_wvalid_i && s_axil_wready_o) begin
+      w_data_q <= s_axil_wdata_i;
+      w_strb_q <= s_axil_wstrb_i;
+    end
+    if (wr_start) begin
+      wr_merge_q <= w_data_q;
+    end else if (wr_state_q == WR_RAM_MERGE) begin
+      wr_merge_q <= strobe_merge(ram_rdata, w_data_q, w_strb_q);
+    end
+  end
+
   // ==========================================================================
   // Read channel
   // ==========================================================================
@@ -432,21 +439,17 @@ module alc_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_held_q  <= 1'b0;
-      ar_addr_q  <= '0;
       rd_state_q <= RD_IDLE;
-      r_data_q   <= '0;
       r_resp_q   <= RespOkay;
     end else begin
       if (s_axil_arvalid_i && s_axil_arready_o) begin
         ar_held_q <= 1'b1;
-        ar_addr_q <= s_axil_araddr_i;
       end
 
       unique case (rd_state_q)
         RD_IDLE: begin
           if (rd_start) begin
             r_resp_q <= rd_decode.mapped ? RespOkay : RespSlvErr;
-            r_data_q <= rd_decode.mapped ? flop_rdata : '0;
             if (rd_decode.mapped && rd_decode.table_word) begin
               rd_state_q <= RD_RAM_READ;
             end else begin
@@ -460,7 +463,6 @@ module alc_csr
           end
         end
         RD_RAM_DATA: begin
-          r_data_q   <= ram_rdata;
           rd_state_q <= RD_RESP;
         end
         default: begin
@@ -470,6 +472,18 @@ module alc_csr
           end
         end
       endcase
+    end
+  end
+
+  // the read address and data are payload behind ar_held_q and the read state
+  always_ff @(posedge clk_i) begin
+    if (s_axil_arvalid_i && s_axil_arready_o) begin
+      ar_addr_q <= s_axil_araddr_i;
+    end
+    if (rd_start) begin
+      r_data_q <= rd_decode.mapped ? flop_rdata : '0;
+    end else if (rd_state_q == RD_RAM_DATA) begin
+      r_data_q <= ram_rdata;
     end
   end
 
@@ -575,8 +589,9 @@ module alc_csr
   logic                 cring_write;
   logic                 cwerr_clear;
 
+  // Byte lanes without a strobe keep their bits, so every register is merged
+  // with its own value and the port needs no second read select.
   assign wr_ones = strobe_merge('0, w_data_q, w_strb_q);
-  assign wr_value = strobe_merge(register_value(wr_decode), w_data_q, w_strb_q);
 
   assign irq_set = {
     irq_event_i.abort_done,
@@ -615,9 +630,9 @@ module alc_csr
 
       if (wr_commit && (wr_decode.area == AREA_GLOBAL)) begin
         unique case (wr_decode.global_reg)
-          GlbCtrl:      dispatch_hold_q <= wr_value[0];
-          GlbIrqEnable: irq_enable_q <= wr_value[IrqWidth-1:0];
-          GlbWdogLimit: wdog_limit_q <= wr_value;
+          GlbCtrl:      dispatch_hold_q <= w_strb_q[0] ? w_data_q[0] : dispatch_hold_q;
+          GlbIrqEnable: irq_enable_q <= w_strb_q[0] ? w_data_q[IrqWidth-1:0] : irq_enable_q;
+          GlbWdogLimit: wdog_limit_q <= strobe_merge(wdog_limit_q, w_data_q, w_strb_q);
           default:      ;
         endcase
       end
@@ -665,7 +680,8 @@ module alc_csr
       .cring_write_i(cring_write),
       .ring_i       (wr_decode.ring),
       .reg_i        (wr_decode.ring_reg),
-      .value_i      (wr_value),
+      .value_i      (w_data_q),
+      .strobe_i     (w_strb_q),
       .abort_set_i  (wr_ones[1]),
       .abort_done_i (irq_event_i.abort_done),
       .ring_cfg_o   (ring_cfg_o),

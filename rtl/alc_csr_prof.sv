@@ -49,17 +49,19 @@ module alc_csr_prof
 
   localparam int unsigned ProfWords = 128;
 
-  logic [ALC_NUM_PROFILES-1:0]                prof_enable_q;
-  logic [ALC_NUM_PROFILES-1:0][REF_WIDTH-1:0] prof_refs_q;
+  logic [ALC_NUM_PROFILES-1:0] prof_enable_q;
+  logic                        ref_valid_q;
+  logic [   ALC_PROFILE_W-1:0] ref_profile_q;
+  logic [ALC_NUM_PROFILES-1:0] referenced;
 
   // ==========================================================================
   // RAM port
   // ==========================================================================
 
-  logic                                       ram_req;
-  logic                                       ram_we;
-  logic [   ProfAddrWidth-1:0]                ram_addr;
-  logic                                       jobq_read_q;
+  logic                        ram_req;
+  logic                        ram_we;
+  logic [   ProfAddrWidth-1:0] ram_addr;
+  logic                        jobq_read_q;
 
   // the job queue always wins, then the register write, then the read
   assign prof_rd_ready_o = live_i;
@@ -111,24 +113,35 @@ module alc_csr_prof
   // Enables and references
   // ==========================================================================
 
+  // The job queue validates one descriptor at a time and drops its
+  // reference before it takes the next, so at most one reference is held.
+  // The profile it names is kept instead of a count per profile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prof_enable_q <= '0;
-      prof_refs_q   <= '0;
+      ref_valid_q   <= 1'b0;
+      ref_profile_q <= '0;
     end else begin
       if (enable_write_i) begin
         prof_enable_q[enable_profile_i] <= enable_value_i;
       end
-      for (int unsigned profile = 0; profile < ALC_NUM_PROFILES; profile++) begin
-        prof_refs_q[profile] <= prof_refs_q[profile] +
-            REF_WIDTH'(prof_take_i && (prof_take_idx_i == ALC_PROFILE_W'(profile))) -
-            REF_WIDTH'(prof_drop_i && (prof_drop_idx_i == ALC_PROFILE_W'(profile)));
+      if (prof_take_i) begin
+        ref_valid_q   <= 1'b1;
+        ref_profile_q <= prof_take_idx_i;
+      end else if (prof_drop_i) begin
+        ref_valid_q <= 1'b0;
       end
     end
   end
 
+  always_comb begin
+    for (int unsigned profile = 0; profile < ALC_NUM_PROFILES; profile++) begin
+      referenced[profile]  = ref_valid_q && (ref_profile_q == ALC_PROFILE_W'(profile));
+      prof_refs_o[profile] = REF_WIDTH'(referenced[profile]);
+    end
+  end
+
   assign prof_enabled_o = prof_enable_q;
-  assign prof_refs_o    = prof_refs_q;
 
   // ==========================================================================
   // Assertions
@@ -140,13 +153,11 @@ module alc_csr_prof
 
   `ALC_ASSERT_HANDSHAKE(a_csr_prof_req_hold, prof_rd_valid_i, prof_rd_ready_o, prof_rd_addr_i)
   `ALC_ASSERT_IMPLY(a_csr_ram_write_unlocked, ram_req && ram_we,
-                    !prof_enable_q[ram_profile] && (prof_refs_q[ram_profile] == '0))
+                    !prof_enable_q[ram_profile] && !referenced[ram_profile])
   `ALC_ASSERT_IMPLY(a_csr_take_enabled, prof_take_i, prof_enable_q[prof_take_idx_i])
-  `ALC_ASSERT_IMPLY(a_csr_ref_overflow, prof_take_i && !prof_drop_i,
-                    prof_refs_q[prof_take_idx_i] != '1)
-  `ALC_ASSERT_IMPLY(a_csr_ref_underflow,
-                    prof_drop_i && !(prof_take_i && (prof_take_idx_i == prof_drop_idx_i)),
-                    prof_refs_q[prof_drop_idx_i] != '0)
+  `ALC_ASSERT_IMPLY(a_csr_ref_single, prof_take_i, !ref_valid_q && !prof_drop_i)
+  `ALC_ASSERT_IMPLY(a_csr_ref_underflow, prof_drop_i,
+                    ref_valid_q && (ref_profile_q == prof_drop_idx_i))
   `ALC_ASSERT_IMPLY(a_csr_grant_one, wr_ram_grant_o, !rd_ram_grant_o)
 
 endmodule
