@@ -170,13 +170,18 @@ keeps 16 cores from deadlocking on the eight write slots.
      - CTRL.DISPATCH_HOLD
 
 A completion-write error reaches alc_csr as an err_event_i with valid low,
-carrying the slot and tag, in the same cycle as irq_event_i.cwrite_err.
+carrying the slot and tag, in the same cycle as irq_event_i.cwrite_err. The
+fields of err_event_i are defined only in a cycle with valid or with
+irq_event_i.cwrite_err, and they can be unknown after reset.
 
 alc_jobq takes a reference in the same cycle it sees the profile enabled,
 before it reads any table word, and drops it when the profile's words have
 been copied into the job's own context (or the descriptor is rejected).
 A take and a disable in the same cycle leave the profile disabled with the
-reference held.
+reference held. alc_jobq holds at most one reference at any time, because it
+validates one descriptor at a time and drops the reference before the next
+take. alc_csr therefore keeps the referenced profile rather than a count per
+profile, and REFS reads 0 or 1.
 
 4. alc_jobq and alc_slice
 =========================
@@ -210,7 +215,8 @@ reference held.
      - watchdog limit, 0 disables
 
 The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
-descriptor's addresses, and their other bits are zero. Validation rejects
+descriptor's addresses, and their other bits are zero. disp_ctx_i is defined
+only in a cycle with disp_valid_i, and it can be unknown after reset. Validation rejects
 every job that uses an address outside that range.
 
 alc_core stores the context of a half without the address bits below bit 4
