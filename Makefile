@@ -27,8 +27,24 @@ ELAB_RUNS      := $(addprefix elab-,$(BUILDS))
 
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_RUNS)
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: lint-format $(LINT_VERILATOR) $(LINT_SLANG)
 	@echo "lint: passed"
+
+# alc_pkg.sv keeps its constant tables aligned by hand, which the formatter
+# would undo, so it is left out.
+FORMAT       ?= verible-verilog-format
+FORMAT_FLAGS := --wrap_spaces=2
+FORMAT_FILES := $(filter-out rtl/alc_pkg.sv,$(wildcard rtl/*.sv))
+
+.PHONY: format lint-format
+
+format:
+	@$(FORMAT) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+lint-format:
+	@echo "lint: verible format"
+	@$(FORMAT) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) 2>&1 | head -n 20; \
+	  test $${PIPESTATUS[0]} -eq 0 || { echo "lint: run make format"; exit 1; }
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@echo "lint: verilator $*"

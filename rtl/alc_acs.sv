@@ -209,7 +209,7 @@ module alc_acs
     for (int s = 0; s < ALC_NUM_STATES; s++) begin
       for (int c = 0; c < NumInputs; c++) begin
         cand[s][c] = metrics_q[neighbour(ALC_STATE_W'(s), 2'(c))] +
-            metric_t'(apr_t'(gamma_q[s][c]));
+          metric_t'(apr_t'(gamma_q[s][c]));
       end
 
       for (int c = 0; c < NumInputs; c++) begin

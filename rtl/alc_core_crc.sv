@@ -195,7 +195,7 @@ module alc_core_crc
   crc_t                   merged;
   crc_t                   shifted;
   logic [   StepBits-1:0] feedback;
-  logic [PartCouples-1:0] part_size [Parts];
+  logic [PartCouples-1:0] part_size[Parts];
 
   // part sizes, one-hot in couples
   always_comb begin

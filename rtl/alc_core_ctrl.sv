@@ -13,11 +13,11 @@ module alc_core_ctrl
   input logic rst_ni,
 
   // dispatch
-  input  logic          disp_valid_i,
-  output logic          disp_ready_o,
-  input  alc_job_ctx_t  disp_ctx_i,
-  output logic          idle_o,
-  output logic          busy_o,
+  input  logic         disp_valid_i,
+  output logic         disp_ready_o,
+  input  alc_job_ctx_t disp_ctx_i,
+  output logic         idle_o,
+  output logic         busy_o,
 
   // loading
   output logic          load_valid_o,
@@ -458,16 +458,11 @@ module alc_core_ctrl
                     half_state_q[drain_ptr_q] == ALC_HALF_DRAINING)
   `ALC_ASSERT_KNOWN(a_known_control, {disp_ready_o, load_valid_o, drain_valid_o, hi_start, hi_end})
   `ALC_ASSERT_HANDSHAKE(a_disp_hold, disp_valid_i, disp_ready_o, disp_ctx_i)
-  `ALC_ASSERT_IMPLY(a_disp_sizes, dispatch,
-                    alc_job_kept_sizes(disp_ctx_i, MAX_COUPLES) == disp_ctx_i)
-  `ALC_ASSERT_IMPLY(a_disp_aligned, dispatch,
-                    (disp_ctx_i.dec_addr[3:0] == '0) &&
-                    ((disp_ctx_i.reenc_mode == ALC_REENC_OFF) ||
-                     (disp_ctx_i.code_addr[3:0] == '0)) &&
-                    (disp_ctx_i.llr_addr[0][3:0] == '0) &&
-                    ((disp_ctx_i.replicas < 3'd2) || (disp_ctx_i.llr_addr[1][3:0] == '0)) &&
-                    ((disp_ctx_i.replicas < 3'd3) || (disp_ctx_i.llr_addr[2][3:0] == '0)) &&
-                    ((disp_ctx_i.replicas < 3'd4) || (disp_ctx_i.llr_addr[3][3:0] == '0)))
+  `ALC_ASSERT_IMPLY(a_disp_sizes, dispatch, alc_job_kept_sizes(disp_ctx_i, MAX_COUPLES
+                    ) == disp_ctx_i)
+  `ALC_ASSERT_IMPLY(
+    a_disp_aligned, dispatch,
+    (disp_ctx_i.dec_addr[3:0] == '0) && ((disp_ctx_i.reenc_mode == ALC_REENC_OFF) || (disp_ctx_i.code_addr[3:0] == '0)) && (disp_ctx_i.llr_addr[0][3:0] == '0) && ((disp_ctx_i.replicas < 3'd2) || (disp_ctx_i.llr_addr[1][3:0] == '0)) && ((disp_ctx_i.replicas < 3'd3) || (disp_ctx_i.llr_addr[2][3:0] == '0)) && ((disp_ctx_i.replicas < 3'd4) || (disp_ctx_i.llr_addr[3][3:0] == '0)))
   `ALC_ASSERT_HANDSHAKE(a_load_hold, load_valid_o, load_ready_i, load_ctx_o)
   `ALC_ASSERT_HANDSHAKE(a_drain_hold, drain_valid_o, drain_ready_i, drain_ctx_o)
 

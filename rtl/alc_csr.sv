@@ -7,66 +7,66 @@
 module alc_csr
   import alc_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES     = 16,
-    parameter  int unsigned MAX_COUPLES   = 2048,
-    parameter  int unsigned ADDR_WIDTH    = 40,
-    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
+  parameter  int unsigned NUM_CORES     = 16,
+  parameter  int unsigned MAX_COUPLES   = 2048,
+  parameter  int unsigned ADDR_WIDTH    = 40,
+  localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // AXI4-Lite subordinate
-    input  logic                         s_axil_awvalid_i,
-    output logic                         s_axil_awready_o,
-    input  logic [  ALC_LITE_ADDR_W-1:0] s_axil_awaddr_i,
-    input  logic [                  2:0] s_axil_awprot_i,
-    input  logic                         s_axil_wvalid_i,
-    output logic                         s_axil_wready_o,
-    input  logic [  ALC_LITE_DATA_W-1:0] s_axil_wdata_i,
-    input  logic [ALC_LITE_DATA_W/8-1:0] s_axil_wstrb_i,
-    output logic                         s_axil_bvalid_o,
-    input  logic                         s_axil_bready_i,
-    output logic [                  1:0] s_axil_bresp_o,
-    input  logic                         s_axil_arvalid_i,
-    output logic                         s_axil_arready_o,
-    input  logic [  ALC_LITE_ADDR_W-1:0] s_axil_araddr_i,
-    input  logic [                  2:0] s_axil_arprot_i,
-    output logic                         s_axil_rvalid_o,
-    input  logic                         s_axil_rready_i,
-    output logic [  ALC_LITE_DATA_W-1:0] s_axil_rdata_o,
-    output logic [                  1:0] s_axil_rresp_o,
+  // AXI4-Lite subordinate
+  input  logic                         s_axil_awvalid_i,
+  output logic                         s_axil_awready_o,
+  input  logic [  ALC_LITE_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [                  2:0] s_axil_awprot_i,
+  input  logic                         s_axil_wvalid_i,
+  output logic                         s_axil_wready_o,
+  input  logic [  ALC_LITE_DATA_W-1:0] s_axil_wdata_i,
+  input  logic [ALC_LITE_DATA_W/8-1:0] s_axil_wstrb_i,
+  output logic                         s_axil_bvalid_o,
+  input  logic                         s_axil_bready_i,
+  output logic [                  1:0] s_axil_bresp_o,
+  input  logic                         s_axil_arvalid_i,
+  output logic                         s_axil_arready_o,
+  input  logic [  ALC_LITE_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [                  2:0] s_axil_arprot_i,
+  output logic                         s_axil_rvalid_o,
+  input  logic                         s_axil_rready_i,
+  output logic [  ALC_LITE_DATA_W-1:0] s_axil_rdata_o,
+  output logic [                  1:0] s_axil_rresp_o,
 
-    // rings
-    output alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_o,
-    input  alc_ring_stat_t [ALC_NUM_RINGS-1:0] ring_stat_i,
-    input  logic           [ALC_NUM_RINGS-1:0] ring_reads_pending_i,
-    output logic           [ALC_NUM_RINGS-1:0] ring_clear_o,
-    output alc_cring_cfg_t                     cring_cfg_o,
-    input  logic           [   ALC_SLOT_W-1:0] cring_prod_i,
-    output logic                               cring_clear_o,
-    output logic                               dispatch_hold_o,
+  // rings
+  output alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_o,
+  input  alc_ring_stat_t [ALC_NUM_RINGS-1:0] ring_stat_i,
+  input  logic           [ALC_NUM_RINGS-1:0] ring_reads_pending_i,
+  output logic           [ALC_NUM_RINGS-1:0] ring_clear_o,
+  output alc_cring_cfg_t                     cring_cfg_o,
+  input  logic           [   ALC_SLOT_W-1:0] cring_prod_i,
+  output logic                               cring_clear_o,
+  output logic                               dispatch_hold_o,
 
-    // profile table reads
-    input  logic                       prof_rd_valid_i,
-    output logic                       prof_rd_ready_o,
-    input  logic [  ProfAddrWidth-1:0] prof_rd_addr_i,
-    output logic                       prof_rd_data_valid_o,
-    output logic [ALC_LITE_DATA_W-1:0] prof_rd_data_o,
+  // profile table reads
+  input  logic                       prof_rd_valid_i,
+  output logic                       prof_rd_ready_o,
+  input  logic [  ProfAddrWidth-1:0] prof_rd_addr_i,
+  output logic                       prof_rd_data_valid_o,
+  output logic [ALC_LITE_DATA_W-1:0] prof_rd_data_o,
 
-    // profile references
-    output logic [ALC_NUM_PROFILES-1:0] prof_enabled_o,
-    input  logic                        prof_take_i,
-    input  logic [   ALC_PROFILE_W-1:0] prof_take_idx_i,
-    input  logic                        prof_drop_i,
-    input  logic [   ALC_PROFILE_W-1:0] prof_drop_idx_i,
+  // profile references
+  output logic [ALC_NUM_PROFILES-1:0] prof_enabled_o,
+  input  logic                        prof_take_i,
+  input  logic [   ALC_PROFILE_W-1:0] prof_take_idx_i,
+  input  logic                        prof_drop_i,
+  input  logic [   ALC_PROFILE_W-1:0] prof_drop_idx_i,
 
-    // status and events
-    output logic           [ALC_WDOG_W-1:0] wdog_limit_o,
-    input  alc_irq_event_t                  irq_event_i,
-    input  alc_err_event_t                  err_event_i,
-    output logic                            cwerr_clear_o,
-    input  logic           [ NUM_CORES-1:0] core_busy_i,
-    output logic                            irq_o
+  // status and events
+  output logic           [ALC_WDOG_W-1:0] wdog_limit_o,
+  input  alc_irq_event_t                  irq_event_i,
+  input  alc_err_event_t                  err_event_i,
+  output logic                            cwerr_clear_o,
+  input  logic           [ NUM_CORES-1:0] core_busy_i,
+  output logic                            irq_o
 );
 
   // ==========================================================================
@@ -327,34 +327,34 @@ module alc_csr
                              (wr_decode.prof_word == ProfCtrl) && w_strb_q[0];
 
   alc_csr_prof #(
-      .REF_WIDTH(RefWidth)
+    .REF_WIDTH(RefWidth)
   ) u_prof (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .live_i              (live_q),
-      .prof_rd_valid_i     (prof_rd_valid_i),
-      .prof_rd_ready_o     (prof_rd_ready_o),
-      .prof_rd_addr_i      (prof_rd_addr_i),
-      .prof_rd_data_valid_o(prof_rd_data_valid_o),
-      .prof_rd_data_o      (prof_rd_data_o),
-      .prof_take_i         (prof_take_i),
-      .prof_take_idx_i     (prof_take_idx_i),
-      .prof_drop_i         (prof_drop_i),
-      .prof_drop_idx_i     (prof_drop_idx_i),
-      .wr_ram_want_i       (wr_ram_want),
-      .wr_ram_write_i      (wr_ram_write),
-      .wr_ram_grant_o      (wr_ram_grant),
-      .wr_ram_addr_i       ({wr_decode.profile, wr_decode.prof_word}),
-      .wr_ram_data_i       (wr_merge_q),
-      .rd_ram_want_i       (rd_ram_want),
-      .rd_ram_grant_o      (rd_ram_grant),
-      .rd_ram_addr_i       ({rd_decode.profile, rd_decode.prof_word}),
-      .ram_rdata_o         (ram_rdata),
-      .enable_write_i      (prof_enable_write),
-      .enable_profile_i    (wr_decode.profile),
-      .enable_value_i      (w_data_q[0]),
-      .prof_enabled_o      (prof_enable),
-      .prof_refs_o         (prof_refs)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .live_i              (live_q),
+    .prof_rd_valid_i     (prof_rd_valid_i),
+    .prof_rd_ready_o     (prof_rd_ready_o),
+    .prof_rd_addr_i      (prof_rd_addr_i),
+    .prof_rd_data_valid_o(prof_rd_data_valid_o),
+    .prof_rd_data_o      (prof_rd_data_o),
+    .prof_take_i         (prof_take_i),
+    .prof_take_idx_i     (prof_take_idx_i),
+    .prof_drop_i         (prof_drop_i),
+    .prof_drop_idx_i     (prof_drop_idx_i),
+    .wr_ram_want_i       (wr_ram_want),
+    .wr_ram_write_i      (wr_ram_write),
+    .wr_ram_grant_o      (wr_ram_grant),
+    .wr_ram_addr_i       ({wr_decode.profile, wr_decode.prof_word}),
+    .wr_ram_data_i       (wr_merge_q),
+    .rd_ram_want_i       (rd_ram_want),
+    .rd_ram_grant_o      (rd_ram_grant),
+    .rd_ram_addr_i       ({rd_decode.profile, rd_decode.prof_word}),
+    .ram_rdata_o         (ram_rdata),
+    .enable_write_i      (prof_enable_write),
+    .enable_profile_i    (wr_decode.profile),
+    .enable_value_i      (w_data_q[0]),
+    .prof_enabled_o      (prof_enable),
+    .prof_refs_o         (prof_refs)
   );
 
   // ==========================================================================
@@ -674,20 +674,20 @@ module alc_csr
 
   // descriptor and completion rings
   alc_csr_ring u_ring (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ring_write_i (ring_write),
-      .cring_write_i(cring_write),
-      .ring_i       (wr_decode.ring),
-      .reg_i        (wr_decode.ring_reg),
-      .value_i      (w_data_q),
-      .strobe_i     (w_strb_q),
-      .abort_set_i  (wr_ones[1]),
-      .abort_done_i (irq_event_i.abort_done),
-      .ring_cfg_o   (ring_cfg_o),
-      .ring_clear_o (ring_clear_o),
-      .cring_cfg_o  (cring_cfg_o),
-      .cring_clear_o(cring_clear_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ring_write_i (ring_write),
+    .cring_write_i(cring_write),
+    .ring_i       (wr_decode.ring),
+    .reg_i        (wr_decode.ring_reg),
+    .value_i      (w_data_q),
+    .strobe_i     (w_strb_q),
+    .abort_set_i  (wr_ones[1]),
+    .abort_done_i (irq_event_i.abort_done),
+    .ring_cfg_o   (ring_cfg_o),
+    .ring_clear_o (ring_clear_o),
+    .cring_cfg_o  (cring_cfg_o),
+    .cring_clear_o(cring_clear_o)
   );
 
   // ==========================================================================

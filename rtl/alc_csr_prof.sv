@@ -7,44 +7,44 @@
 module alc_csr_prof
   import alc_pkg::*;
 #(
-    parameter  int unsigned REF_WIDTH     = 8,
-    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
+  parameter  int unsigned REF_WIDTH     = 8,
+  localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic live_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic live_i,
 
-    // table reads of the job queue
-    input  logic                       prof_rd_valid_i,
-    output logic                       prof_rd_ready_o,
-    input  logic [  ProfAddrWidth-1:0] prof_rd_addr_i,
-    output logic                       prof_rd_data_valid_o,
-    output logic [ALC_LITE_DATA_W-1:0] prof_rd_data_o,
+  // table reads of the job queue
+  input  logic                       prof_rd_valid_i,
+  output logic                       prof_rd_ready_o,
+  input  logic [  ProfAddrWidth-1:0] prof_rd_addr_i,
+  output logic                       prof_rd_data_valid_o,
+  output logic [ALC_LITE_DATA_W-1:0] prof_rd_data_o,
 
-    // references of the job queue
-    input logic                     prof_take_i,
-    input logic [ALC_PROFILE_W-1:0] prof_take_idx_i,
-    input logic                     prof_drop_i,
-    input logic [ALC_PROFILE_W-1:0] prof_drop_idx_i,
+  // references of the job queue
+  input logic                     prof_take_i,
+  input logic [ALC_PROFILE_W-1:0] prof_take_idx_i,
+  input logic                     prof_drop_i,
+  input logic [ALC_PROFILE_W-1:0] prof_drop_idx_i,
 
-    // table access of the register port
-    input  logic                       wr_ram_want_i,
-    input  logic                       wr_ram_write_i,
-    output logic                       wr_ram_grant_o,
-    input  logic [  ProfAddrWidth-1:0] wr_ram_addr_i,
-    input  logic [ALC_LITE_DATA_W-1:0] wr_ram_data_i,
-    input  logic                       rd_ram_want_i,
-    output logic                       rd_ram_grant_o,
-    input  logic [  ProfAddrWidth-1:0] rd_ram_addr_i,
-    output logic [ALC_LITE_DATA_W-1:0] ram_rdata_o,
+  // table access of the register port
+  input  logic                       wr_ram_want_i,
+  input  logic                       wr_ram_write_i,
+  output logic                       wr_ram_grant_o,
+  input  logic [  ProfAddrWidth-1:0] wr_ram_addr_i,
+  input  logic [ALC_LITE_DATA_W-1:0] wr_ram_data_i,
+  input  logic                       rd_ram_want_i,
+  output logic                       rd_ram_grant_o,
+  input  logic [  ProfAddrWidth-1:0] rd_ram_addr_i,
+  output logic [ALC_LITE_DATA_W-1:0] ram_rdata_o,
 
-    // enable register
-    input logic                     enable_write_i,
-    input logic [ALC_PROFILE_W-1:0] enable_profile_i,
-    input logic                     enable_value_i,
+  // enable register
+  input logic                     enable_write_i,
+  input logic [ALC_PROFILE_W-1:0] enable_profile_i,
+  input logic                     enable_value_i,
 
-    output logic [ALC_NUM_PROFILES-1:0]                prof_enabled_o,
-    output logic [ALC_NUM_PROFILES-1:0][REF_WIDTH-1:0] prof_refs_o
+  output logic [ALC_NUM_PROFILES-1:0]                prof_enabled_o,
+  output logic [ALC_NUM_PROFILES-1:0][REF_WIDTH-1:0] prof_refs_o
 );
 
   localparam int unsigned ProfWords = 128;
@@ -86,16 +86,16 @@ module alc_csr_prof
   end
 
   alc_ram_1rw #(
-      .DEPTH(ALC_NUM_PROFILES * ProfWords),
-      .WIDTH(ALC_LITE_DATA_W)
+    .DEPTH(ALC_NUM_PROFILES * ProfWords),
+    .WIDTH(ALC_LITE_DATA_W)
   ) u_prof_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(wr_ram_data_i),
-      .rdata_o(ram_rdata_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(wr_ram_data_i),
+    .rdata_o(ram_rdata_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -7,24 +7,24 @@
 module alc_csr_ring
   import alc_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // committed register writes, byte lanes without a strobe unchanged
-    input logic                         ring_write_i,
-    input logic                         cring_write_i,
-    input logic [       ALC_RING_W-1:0] ring_i,
-    input logic [                  2:0] reg_i,
-    input logic [  ALC_LITE_DATA_W-1:0] value_i,
-    input logic [ALC_LITE_DATA_W/8-1:0] strobe_i,
-    input logic                         abort_set_i,
-    input logic [    ALC_NUM_RINGS-1:0] abort_done_i,
+  // committed register writes, byte lanes without a strobe unchanged
+  input logic                         ring_write_i,
+  input logic                         cring_write_i,
+  input logic [       ALC_RING_W-1:0] ring_i,
+  input logic [                  2:0] reg_i,
+  input logic [  ALC_LITE_DATA_W-1:0] value_i,
+  input logic [ALC_LITE_DATA_W/8-1:0] strobe_i,
+  input logic                         abort_set_i,
+  input logic [    ALC_NUM_RINGS-1:0] abort_done_i,
 
-    // ring registers
-    output alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_o,
-    output logic           [ALC_NUM_RINGS-1:0] ring_clear_o,
-    output alc_cring_cfg_t                     cring_cfg_o,
-    output logic                               cring_clear_o
+  // ring registers
+  output alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_o,
+  output logic           [ALC_NUM_RINGS-1:0] ring_clear_o,
+  output alc_cring_cfg_t                     cring_cfg_o,
+  output logic                               cring_clear_o
 );
 
   localparam int unsigned HighWidth = ALC_ADDR_W - 32;
@@ -72,11 +72,11 @@ module alc_csr_ring
           unique case (reg_i)
             RingBaseLo: begin
               ring_cfg_o[ring].base[31:0] <=
-                  lanes(ring_cfg_o[ring].base[31:0], value_i, strobe_i) & ~32'h3F;
+                lanes(ring_cfg_o[ring].base[31:0], value_i, strobe_i) & ~32'h3F;
             end
             RingBaseHi: begin
               ring_cfg_o[ring].base[ALC_ADDR_W-1:32] <=
-                  HighWidth'(lanes(32'(ring_cfg_o[ring].base[ALC_ADDR_W-1:32]), value_i, strobe_i));
+                HighWidth'(lanes(32'(ring_cfg_o[ring].base[ALC_ADDR_W-1:32]), value_i, strobe_i));
             end
             RingSize: begin
               if (strobe_i[0]) begin
@@ -87,7 +87,7 @@ module alc_csr_ring
             end
             RingProd: begin
               ring_cfg_o[ring].prod <=
-                  ALC_SLOT_W'(lanes(32'(ring_cfg_o[ring].prod), value_i, strobe_i));
+                ALC_SLOT_W'(lanes(32'(ring_cfg_o[ring].prod), value_i, strobe_i));
             end
             RingCtrl: begin
               if (strobe_i[0]) begin
@@ -128,7 +128,7 @@ module alc_csr_ring
           end
           RingBaseHi: begin
             cring_cfg_o.base[ALC_ADDR_W-1:32] <=
-                HighWidth'(lanes(32'(cring_cfg_o.base[ALC_ADDR_W-1:32]), value_i, strobe_i));
+              HighWidth'(lanes(32'(cring_cfg_o.base[ALC_ADDR_W-1:32]), value_i, strobe_i));
           end
           RingSize: begin
             if (strobe_i[0]) begin

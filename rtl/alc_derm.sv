@@ -323,11 +323,11 @@ module alc_derm
   logic       [ BeatCountW-1:0] chunk_offset;
   logic       [  BeatAddrW-1:0] chunk_addr;
 
-  assign run_start   = (state_q == ST_START);
-  assign req_fire    = rd_req_valid_o && rd_req_ready_i;
-  assign burst_end   = rd_valid_i && rd_ready_o && rd_beat_i.last;
-  assign page_left   = PageBeatW'(PageBeats) - PageBeatW'(rq_beat_addr_q[7:0]);
-  assign chunk_left  = rq_size_q - rq_offset_q;
+  assign run_start = (state_q == ST_START);
+  assign req_fire = rd_req_valid_o && rd_req_ready_i;
+  assign burst_end = rd_valid_i && rd_ready_o && rd_beat_i.last;
+  assign page_left = PageBeatW'(PageBeats) - PageBeatW'(rq_beat_addr_q[7:0]);
+  assign chunk_left = rq_size_q - rq_offset_q;
   assign next_offset = rq_offset_q + burst_beats;
   assign beats_after = beats_q - next_chunk_q;
 
@@ -336,7 +336,7 @@ module alc_derm
   assign chunk_base   = next_replica_q ? llr_addr[rq_replica_q+1'b1][ALC_ADDR_W-1:4] :
                                          llr_addr[0][ALC_ADDR_W-1:4];
   assign chunk_offset = next_replica_q ? rq_chunk_q : next_chunk_q;
-  assign chunk_addr   = chunk_base + BeatAddrW'(chunk_offset);
+  assign chunk_addr = chunk_base + BeatAddrW'(chunk_offset);
 
   always_comb begin
     burst_beats = ChunkBeatsW'(ALC_MAX_BEATS);
@@ -390,7 +390,7 @@ module alc_derm
               rq_offset_q <= next_offset_q;
               rq_beat_addr_q <= rq_beat_addr_q + BeatAddrW'(5'(rq_len_q) + 5'd1);
             end else if (next_replica_q) begin
-              rq_offset_q  <= '0;
+              rq_offset_q <= '0;
               rq_replica_q <= rq_replica_q + 1'b1;
               rq_beat_addr_q <= chunk_addr;
             end else begin
@@ -865,15 +865,13 @@ module alc_derm
 
   `ALC_ASSERT_HANDSHAKE(a_derm_rd_req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ALC_ASSERT_HANDSHAKE(a_derm_load_hold, load_valid_i, load_ready_o, load_ctx_i)
-  `ALC_ASSERT_IMPLY(a_derm_ctx_stable, (state_q != ST_IDLE) && (state_q != ST_DONE),
-                    $stable(load_ctx_i))
+  `ALC_ASSERT_IMPLY(a_derm_ctx_stable, (state_q != ST_IDLE) && (state_q != ST_DONE), $stable(
+                                                                                       load_ctx_i))
   `ALC_ASSERT_IMPLY(a_derm_no_4k_cross, rd_req_valid_o,
                     {1'b0, rd_req_o.addr[11:4]} + 9'(rd_req_o.len) < 9'(PageBeats))
-  `ALC_ASSERT_IMPLY(a_derm_aligned, run_start,
-                    (llr_addr[0][3:0] == '0) &&
-                    ((replicas < 3'd2) || (llr_addr[1][3:0] == '0)) &&
-                    ((replicas < 3'd3) || (llr_addr[2][3:0] == '0)) &&
-                    ((replicas < 3'd4) || (llr_addr[3][3:0] == '0)))
+  `ALC_ASSERT_IMPLY(
+    a_derm_aligned, run_start,
+    (llr_addr[0][3:0] == '0) && ((replicas < 3'd2) || (llr_addr[1][3:0] == '0)) && ((replicas < 3'd3) || (llr_addr[2][3:0] == '0)) && ((replicas < 3'd4) || (llr_addr[3][3:0] == '0)))
   `ALC_ASSERT(a_derm_outstanding, outstanding_q <= OutstandW'(MaxOutstand))
   `ALC_ASSERT_IMPLY(a_derm_unexpected_beat, rd_valid_i, outstanding_q != '0)
   `ALC_ASSERT(a_derm_credit, credit_q <= CreditW'(RowFifoDepth))

@@ -46,22 +46,22 @@ module alc_dma_rd
 
   // A stalled client keeps at most CLIENT_SLOTS slots, so the others still
   // have MAX_READS slots and the full AXI read limit.
-  localparam int unsigned NumSlots         = MAX_READS + CLIENT_SLOTS;
-  localparam int unsigned SlotWidth        = $clog2(NumSlots);
-  localparam int unsigned BeatWidth        = ALC_LEN_W;
-  localparam int unsigned QueueWidth       = $clog2(CLIENT_SLOTS);
-  localparam int unsigned QueuePtrWidth    = QueueWidth + 1;
-  localparam int unsigned ReadyWidth       = $clog2(CLIENT_SLOTS * ALC_MAX_BEATS + 1);
+  localparam int unsigned NumSlots = MAX_READS + CLIENT_SLOTS;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned BeatWidth = ALC_LEN_W;
+  localparam int unsigned QueueWidth = $clog2(CLIENT_SLOTS);
+  localparam int unsigned QueuePtrWidth = QueueWidth + 1;
+  localparam int unsigned ReadyWidth = $clog2(CLIENT_SLOTS * ALC_MAX_BEATS + 1);
   localparam int unsigned OutstandingWidth = $clog2(MAX_READS + 1);
-  localparam int unsigned BufferDepth      = NumSlots * ALC_MAX_BEATS;
-  localparam int unsigned BufferWidth      = ALC_DATA_W + 1;
-  localparam int unsigned ArWidth          = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
+  localparam int unsigned BufferDepth = NumSlots * ALC_MAX_BEATS;
+  localparam int unsigned BufferWidth = ALC_DATA_W + 1;
+  localparam int unsigned ArWidth = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
 
-  localparam logic [2:0] AxiSize16    = 3'd4;
+  localparam logic [2:0] AxiSize16 = 3'd4;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCache     = 4'b0011;
-  localparam logic [2:0] AxiProt      = 3'b000;
-  localparam logic [1:0] AxiRespOkay  = 2'b00;
+  localparam logic [3:0] AxiCache = 4'b0011;
+  localparam logic [2:0] AxiProt = 3'b000;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [BeatWidth-1:0] beat_t;
@@ -209,8 +209,8 @@ module alc_dma_rd
 
   logic                           rready_q;
   logic                           r_valid_q;
-  logic         [ ALC_ID_W-1:0]   r_id_q;
-  logic         [ALC_DATA_W-1:0]  r_data_q;
+  logic         [   ALC_ID_W-1:0] r_id_q;
+  logic         [ ALC_DATA_W-1:0] r_data_q;
   logic                           r_err_q;
   logic                           r_last_q;
   logic         [ClientWidth-1:0] r_client;
@@ -284,23 +284,29 @@ module alc_dma_rd
   logic                           pipe_push;
   logic                           pipe_drop;
 
-  assign out_pop  = out_valid_q & rd_ready_i;
+  assign out_pop = out_valid_q & rd_ready_i;
   assign out_free = ~out_valid_q | rd_ready_i;
 
   // The arbiter sees registered state only, so no client's ready logic
   // reaches the buffer address. A client that left its beat in the output
   // register last cycle is served only while no other client waits.
   assign fetch_active = waiting_q & ~stalled_q;
-  assign fetch_any    = (waiting_q != '0);
+  assign fetch_any = (waiting_q != '0);
 
   // round robin from the client after the last grant, both sets at once
-  assign fetch_active_above  = fetch_active & fetch_mask_q;
+  assign fetch_active_above = fetch_active & fetch_mask_q;
   assign fetch_waiting_above = waiting_q & fetch_mask_q;
 
-  assign fetch_active_grant = (fetch_active_above != '0) ? first_client(fetch_active_above) :
-                                                           first_client(fetch_active);
-  assign fetch_waiting_grant = (fetch_waiting_above != '0) ? first_client(fetch_waiting_above) :
-                                                             first_client(waiting_q);
+  assign fetch_active_grant = (fetch_active_above != '0) ? first_client(
+    fetch_active_above
+  ) : first_client(
+    fetch_active
+  );
+  assign fetch_waiting_grant = (fetch_waiting_above != '0) ? first_client(
+    fetch_waiting_above
+  ) : first_client(
+    waiting_q
+  );
   assign fetch_grant = (fetch_active != '0) ? fetch_active_grant : fetch_waiting_grant;
 
   always_comb begin
@@ -480,8 +486,8 @@ module alc_dma_rd
       // allocation
       if (req_take) begin
         queue_q[req_client][alloc_ptr_q[req_client][QueueWidth-1:0]] <= '{
-            slot: slot_free_idx,
-            len: req_sel.len
+          slot: slot_free_idx,
+          len: req_sel.len
         };
         alloc_ptr_q[req_client] <= alloc_ptr_q[req_client] + 1'b1;
       end
@@ -521,7 +527,7 @@ module alc_dma_rd
         end
       end
 
-      ready_q   <= ready_d;
+      ready_q <= ready_d;
       waiting_q <= waiting_d;
 
       outstanding_q <= outstanding_q + OutstandingWidth'(req_take) -
@@ -587,9 +593,9 @@ module alc_dma_rd
     end
   end
 
-  `ALC_ASSERT_IMPLY(a_r_order, r_valid_q,
-                    slot_owner_q[r_entry.slot] == r_client &&
-                    slot_seq_q[r_entry.slot] == rx_ptr_q[r_client])
+  `ALC_ASSERT_IMPLY(
+    a_r_order, r_valid_q,
+    slot_owner_q[r_entry.slot] == r_client && slot_seq_q[r_entry.slot] == rx_ptr_q[r_client])
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_order_checks
     `ALC_ASSERT_IMPLY(a_fetch_order, fetch_take && fetch_grant[c],
                       slot_owner_q[head_entry[c].slot] == ClientWidth'(c) &&

@@ -49,14 +49,14 @@ module alc_dma_wr
   // ==========================================================================
 
   localparam int unsigned OutstandingWidth = $clog2(MAX_WRITES + 1);
-  localparam int unsigned AwWidth          = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
-  localparam int unsigned WWidth           = $bits(alc_wr_beat_t);
+  localparam int unsigned AwWidth = ALC_ID_W + ADDR_WIDTH + ALC_LEN_W;
+  localparam int unsigned WWidth = $bits(alc_wr_beat_t);
 
-  localparam logic [2:0] AxiSize16    = 3'd4;
+  localparam logic [2:0] AxiSize16 = 3'd4;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCache     = 4'b0011;
-  localparam logic [2:0] AxiProt      = 3'b000;
-  localparam logic [1:0] AxiRespOkay  = 2'b00;
+  localparam logic [3:0] AxiCache = 4'b0011;
+  localparam logic [2:0] AxiProt = 3'b000;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
 
   typedef struct packed {
     logic [ALC_ID_W-1:0]   id;
@@ -103,8 +103,8 @@ module alc_dma_wr
   // Burst start, once the first beat is offered
   // ==========================================================================
 
-  logic [NUM_CLIENTS-1:0]      start_eligible;
-  logic [ClientWidth-1:0]      start_client;
+  logic [     NUM_CLIENTS-1:0] start_eligible;
+  logic [     ClientWidth-1:0] start_client;
   logic                        start_any;
   logic                        start_take;
   logic                        aw_push_ready;
@@ -114,9 +114,9 @@ module alc_dma_wr
   logic                        w_push;
   logic                        w_end;
   logic                        move_busy_q;
-  logic [ClientWidth-1:0]      move_client_q;
-  logic [ALC_LEN_W-1:0]        move_len_q;
-  logic [ALC_LEN_W-1:0]        move_beat_q;
+  logic [     ClientWidth-1:0] move_client_q;
+  logic [       ALC_LEN_W-1:0] move_len_q;
+  logic [       ALC_LEN_W-1:0] move_beat_q;
 
   // The client being moved is left out, because its wr_valid_i still
   // belongs to the current burst.

@@ -82,25 +82,25 @@ module alc_enc
   // Job registers
   // ==========================================================================
 
-  state_e                          state_q;
+  state_e                            state_q;
   // The ids, addresses and CRC fields are read by alc_out alone.
   // verilator lint_off UNUSEDSIGNAL
-  alc_drain_ctx_t                  ctx;
+  alc_drain_ctx_t                    ctx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            reenc;
-  logic                            pass1_q;
-  logic         [ ALC_STATE_W-1:0] s0n1_q;
-  logic         [ ALC_STATE_W-1:0] s0n2_q;
-  logic         [ ALC_STATE_W-1:0] circ1_q;
-  logic         [ ALC_STATE_W-1:0] circ2_q;
-  logic         [ ALC_STATE_W-1:0] state1_q;
-  logic         [ ALC_STATE_W-1:0] state2_q;
-  logic                            end_err_q;
-  logic         [ALC_ERRCNT_W-1:0] errors_q;
-  logic                            perm_start_q;
+  logic                              reenc;
+  logic                              pass1_q;
+  logic           [ ALC_STATE_W-1:0] s0n1_q;
+  logic           [ ALC_STATE_W-1:0] s0n2_q;
+  logic           [ ALC_STATE_W-1:0] circ1_q;
+  logic           [ ALC_STATE_W-1:0] circ2_q;
+  logic           [ ALC_STATE_W-1:0] state1_q;
+  logic           [ ALC_STATE_W-1:0] state2_q;
+  logic                              end_err_q;
+  logic           [ALC_ERRCNT_W-1:0] errors_q;
+  logic                              perm_start_q;
 
-  logic                            take;
-  logic                            decoded;
+  logic                              take;
+  logic                              decoded;
 
   assign take = drain_valid_i && drain_ready_o;
 
@@ -110,7 +110,7 @@ module alc_enc
   assign ctx = drain_ctx_i;
 
   assign decoded = (drain_status_i == ALC_ST_OK) || (drain_status_i == ALC_ST_NOT_CONVERGED);
-  assign reenc   = (ctx.reenc_mode != ALC_REENC_OFF);
+  assign reenc = (ctx.reenc_mode != ALC_REENC_OFF);
 
   assign drain_ready_o = (state_q == EN_IDLE) && !lookup_busy_i;
   assign lookup_release_o = take;
@@ -230,8 +230,8 @@ module alc_enc
   // Column c of power e is G^e applied to unit vector c. Each bit depends
   // on the three feedback taps only, so the powers are formed without flops.
   function automatic powers_t powers_of(input logic [ALC_STATE_W-1:0] fb_taps);
-    powers_t                result;
-    logic [ALC_STATE_W-1:0] vector;
+    powers_t                   result;
+    logic    [ALC_STATE_W-1:0] vector;
     for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
       vector = ALC_STATE_W'(1) << column;
       for (int unsigned step = 0; step < NumPowers; step++) begin
@@ -481,8 +481,8 @@ module alc_enc
   // ==========================================================================
 
   `ALC_ASSERT_HANDSHAKE(a_enc_drain_hold, drain_valid_i, drain_ready_o, drain_ctx_i)
-  `ALC_ASSERT_IMPLY(a_enc_ctx_stable, state_q != EN_IDLE,
-                    $stable({drain_ctx_i, drain_status_i, drain_half_iters_i}))
+  `ALC_ASSERT_IMPLY(a_enc_ctx_stable, state_q != EN_IDLE, $stable({drain_ctx_i, drain_status_i,
+                                                                   drain_half_iters_i}))
   `ALC_ASSERT_HANDSHAKE(a_enc_job_hold, job_valid_o, job_ready_i, job_status_o)
   `ALC_ASSERT_HANDSHAKE(a_enc_sum_hold, sum_valid_o, sum_ready_i, sum_chan_errors_o)
   `ALC_ASSERT_IMPLY(a_enc_fifo_room, pass2_beat, 32'(fifo_count) < FifoDepth)

@@ -56,8 +56,8 @@ module alc_enc_acc
   powers_t power;
 
   function automatic powers_t powers_of(input logic [ALC_STATE_W-1:0] fb_taps);
-    powers_t                result;
-    logic [ALC_STATE_W-1:0] vector;
+    powers_t                   result;
+    logic    [ALC_STATE_W-1:0] vector;
     for (int unsigned column = 0; column < ALC_STATE_W; column++) begin
       vector = ALC_STATE_W'(1) << column;
       for (int unsigned step = 0; step < NumPowers; step++) begin

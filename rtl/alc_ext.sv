@@ -87,15 +87,15 @@ module alc_ext
   // the t = 0 entry flipped by t.
   always_comb begin
     cmetric_t head  [ALC_NUM_STATES][2];
-    cmetric_t reach [ALC_NUM_STATES][2][2];
+    cmetric_t reach [ALC_NUM_STATES][2] [2];
     logic     bit_y;
     logic     bit_w;
     logic     bit_t;
 
     for (int s = 0; s < ALC_NUM_STATES; s++) begin
       for (int t = 0; t < 2; t++) begin
-        bit_y      = trellis_i[s][0][t].y;
-        bit_w      = trellis_i[s][0][t].w;
+        bit_y = trellis_i[s][0][t].y;
+        bit_w = trellis_i[s][0][t].w;
         head[s][t] = cmetric_t'(rel_t'(alpha_rel_q[s])) + cmetric_t'(par_t'(par_q[{bit_y, bit_w}]));
         for (int b = 0; b < 2; b++) begin
           reach[s][b][t] = head[s][t] +

@@ -14,19 +14,19 @@ module alc_fifo #(
   input  logic                  rst_ni,
   input  logic                  in_valid_i,
   output logic                  in_ready_o,
-  input  logic [WIDTH-1:0]      in_data_i,
+  input  logic [     WIDTH-1:0] in_data_i,
   output logic                  out_valid_o,
   input  logic                  out_ready_i,
-  output logic [WIDTH-1:0]      out_data_o,
+  output logic [     WIDTH-1:0] out_data_o,
   output logic [CountWidth-1:0] count_o
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
-  logic [PtrWidth-1:0]         wr_ptr_q;
-  logic [PtrWidth-1:0]         rd_ptr_q;
-  logic [CountWidth-1:0]       count_q;
-  logic                        push;
-  logic                        pop;
+  logic [     DEPTH-1:0][WIDTH-1:0] mem_q;
+  logic [  PtrWidth-1:0]            wr_ptr_q;
+  logic [  PtrWidth-1:0]            rd_ptr_q;
+  logic [CountWidth-1:0]            count_q;
+  logic                             push;
+  logic                             pop;
 
   assign in_ready_o  = (count_q != CountWidth'(DEPTH));
   assign out_valid_o = (count_q != '0);

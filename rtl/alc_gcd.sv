@@ -5,16 +5,16 @@
 `include "alc_assert.svh"
 
 module alc_gcd #(
-    parameter int unsigned WIDTH = 12
+  parameter int unsigned WIDTH = 12
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             start_i,
-    input  logic [WIDTH-1:0] a_i,
-    input  logic [WIDTH-1:0] b_i,
-    output logic             busy_o,
-    output logic             done_o,
-    output logic             coprime_o
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             start_i,
+  input  logic [WIDTH-1:0] a_i,
+  input  logic [WIDTH-1:0] b_i,
+  output logic             busy_o,
+  output logic             done_o,
+  output logic             coprime_o
 );
 
   logic [WIDTH-1:0] a_q;

@@ -7,66 +7,66 @@
 module alc_jobq
   import alc_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES     = 16,
-    parameter  int unsigned MAX_COUPLES   = 2048,
-    parameter  int unsigned ADDR_WIDTH    = 40,
-    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
+  parameter  int unsigned NUM_CORES     = 16,
+  parameter  int unsigned MAX_COUPLES   = 2048,
+  parameter  int unsigned ADDR_WIDTH    = 40,
+  localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // registers
-    input  alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_i,
-    output alc_ring_stat_t [ALC_NUM_RINGS-1:0] ring_stat_o,
-    output logic           [ALC_NUM_RINGS-1:0] ring_reads_pending_o,
-    input  logic           [ALC_NUM_RINGS-1:0] ring_clear_i,
-    input  alc_cring_cfg_t                     cring_cfg_i,
-    output logic           [   ALC_SLOT_W-1:0] cring_prod_o,
-    input  logic                               cring_clear_i,
-    input  logic                               dispatch_hold_i,
-    input  logic                               cwerr_clear_i,
-    output alc_irq_event_t                     irq_event_o,
-    output alc_err_event_t                     err_event_o,
+  // registers
+  input  alc_ring_cfg_t  [ALC_NUM_RINGS-1:0] ring_cfg_i,
+  output alc_ring_stat_t [ALC_NUM_RINGS-1:0] ring_stat_o,
+  output logic           [ALC_NUM_RINGS-1:0] ring_reads_pending_o,
+  input  logic           [ALC_NUM_RINGS-1:0] ring_clear_i,
+  input  alc_cring_cfg_t                     cring_cfg_i,
+  output logic           [   ALC_SLOT_W-1:0] cring_prod_o,
+  input  logic                               cring_clear_i,
+  input  logic                               dispatch_hold_i,
+  input  logic                               cwerr_clear_i,
+  output alc_irq_event_t                     irq_event_o,
+  output alc_err_event_t                     err_event_o,
 
-    // profiles
-    output logic                        prof_rd_valid_o,
-    input  logic                        prof_rd_ready_i,
-    output logic [   ProfAddrWidth-1:0] prof_rd_addr_o,
-    input  logic                        prof_rd_data_valid_i,
-    input  logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
-    input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
-    output logic                        prof_take_o,
-    output logic [   ALC_PROFILE_W-1:0] prof_take_idx_o,
-    output logic                        prof_drop_o,
-    output logic [   ALC_PROFILE_W-1:0] prof_drop_idx_o,
+  // profiles
+  output logic                        prof_rd_valid_o,
+  input  logic                        prof_rd_ready_i,
+  output logic [   ProfAddrWidth-1:0] prof_rd_addr_o,
+  input  logic                        prof_rd_data_valid_i,
+  input  logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
+  input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
+  output logic                        prof_take_o,
+  output logic [   ALC_PROFILE_W-1:0] prof_take_idx_o,
+  output logic                        prof_drop_o,
+  output logic [   ALC_PROFILE_W-1:0] prof_drop_idx_o,
 
-    // read client of alc_dma
-    output logic         rd_req_valid_o,
-    input  logic         rd_req_ready_i,
-    output alc_mem_req_t rd_req_o,
-    input  logic         rd_valid_i,
-    output logic         rd_ready_o,
-    input  alc_rd_beat_t rd_beat_i,
+  // read client of alc_dma
+  output logic         rd_req_valid_o,
+  input  logic         rd_req_ready_i,
+  output alc_mem_req_t rd_req_o,
+  input  logic         rd_valid_i,
+  output logic         rd_ready_o,
+  input  alc_rd_beat_t rd_beat_i,
 
-    // write client of alc_dma
-    output logic         wr_req_valid_o,
-    input  logic         wr_req_ready_i,
-    output alc_mem_req_t wr_req_o,
-    output logic         wr_valid_o,
-    input  logic         wr_ready_i,
-    output alc_wr_beat_t wr_beat_o,
-    input  logic         wr_rsp_valid_i,
-    input  logic         wr_rsp_err_i,
+  // write client of alc_dma
+  output logic         wr_req_valid_o,
+  input  logic         wr_req_ready_i,
+  output alc_mem_req_t wr_req_o,
+  output logic         wr_valid_o,
+  input  logic         wr_ready_i,
+  output alc_wr_beat_t wr_beat_o,
+  input  logic         wr_rsp_valid_i,
+  input  logic         wr_rsp_err_i,
 
-    // slices
-    output logic         [    NUM_CORES-1:0] disp_valid_o,
-    input  logic         [    NUM_CORES-1:0] disp_ready_i,
-    output alc_job_ctx_t                     disp_ctx_o,
-    input  logic         [    NUM_CORES-1:0] idle_i,
-    input  logic         [    NUM_CORES-1:0] rec_valid_i,
-    output logic         [    NUM_CORES-1:0] rec_ready_o,
-    input  alc_record_t  [    NUM_CORES-1:0] rec_i,
-    output logic         [ALC_NUM_RINGS-1:0] abort_ring_o
+  // slices
+  output logic         [    NUM_CORES-1:0] disp_valid_o,
+  input  logic         [    NUM_CORES-1:0] disp_ready_i,
+  output alc_job_ctx_t                     disp_ctx_o,
+  input  logic         [    NUM_CORES-1:0] idle_i,
+  input  logic         [    NUM_CORES-1:0] rec_valid_i,
+  output logic         [    NUM_CORES-1:0] rec_ready_o,
+  input  alc_record_t  [    NUM_CORES-1:0] rec_i,
+  output logic         [ALC_NUM_RINGS-1:0] abort_ring_o
 );
 
   localparam int unsigned MaxInFlight = 2 * NUM_CORES + 8;
@@ -101,31 +101,31 @@ module alc_jobq
   end
 
   alc_jobq_fetch u_fetch (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .ring_cfg_i          (ring_cfg_i),
-      .ring_clear_i        (ring_clear_i),
-      .ring_cons_o         (ring_cons),
-      .ring_running_o      (ring_running),
-      .ring_halted_o       (ring_halted),
-      .ring_reads_pending_o(ring_reads_pending_o),
-      .ring_halt_o         (ring_halt),
-      .ring_queued_o       (ring_queued),
-      .rd_req_valid_o      (rd_req_valid_o),
-      .rd_req_ready_i      (rd_req_ready_i),
-      .rd_req_o            (rd_req_o),
-      .rd_valid_i          (rd_valid_i),
-      .rd_ready_o          (rd_ready_o),
-      .rd_beat_i           (rd_beat_i),
-      .desc_valid_o        (desc_valid),
-      .desc_ready_i        (desc_ready),
-      .desc_o              (desc),
-      .desc_ring_o         (desc_ring),
-      .desc_slot_o         (desc_slot),
-      .desc_err_o          (desc_err),
-      .desc_beat_valid_o   (desc_beat_valid),
-      .desc_beat_index_o   (desc_beat_index),
-      .desc_beat_o         (desc_beat)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .ring_cfg_i          (ring_cfg_i),
+    .ring_clear_i        (ring_clear_i),
+    .ring_cons_o         (ring_cons),
+    .ring_running_o      (ring_running),
+    .ring_halted_o       (ring_halted),
+    .ring_reads_pending_o(ring_reads_pending_o),
+    .ring_halt_o         (ring_halt),
+    .ring_queued_o       (ring_queued),
+    .rd_req_valid_o      (rd_req_valid_o),
+    .rd_req_ready_i      (rd_req_ready_i),
+    .rd_req_o            (rd_req_o),
+    .rd_valid_i          (rd_valid_i),
+    .rd_ready_o          (rd_ready_o),
+    .rd_beat_i           (rd_beat_i),
+    .desc_valid_o        (desc_valid),
+    .desc_ready_i        (desc_ready),
+    .desc_o              (desc),
+    .desc_ring_o         (desc_ring),
+    .desc_slot_o         (desc_slot),
+    .desc_err_o          (desc_err),
+    .desc_beat_valid_o   (desc_beat_valid),
+    .desc_beat_index_o   (desc_beat_index),
+    .desc_beat_o         (desc_beat)
   );
 
   always_comb begin
@@ -149,37 +149,37 @@ module alc_jobq
   alc_record_t  rej;
 
   alc_jobq_valid #(
-      .MAX_COUPLES(MAX_COUPLES),
-      .ADDR_WIDTH (ADDR_WIDTH)
+    .MAX_COUPLES(MAX_COUPLES),
+    .ADDR_WIDTH (ADDR_WIDTH)
   ) u_valid (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .desc_valid_i        (desc_valid),
-      .desc_ready_o        (desc_ready),
-      .desc_i              (desc),
-      .desc_ring_i         (desc_ring),
-      .desc_slot_i         (desc_slot),
-      .desc_err_i          (desc_err),
-      .ring_abort_i        (ring_abort),
-      .desc_beat_valid_i   (desc_beat_valid),
-      .desc_beat_index_i   (desc_beat_index),
-      .desc_beat_i         (desc_beat),
-      .prof_enabled_i      (prof_enabled_i),
-      .prof_take_o         (prof_take_o),
-      .prof_take_idx_o     (prof_take_idx_o),
-      .prof_drop_o         (prof_drop_o),
-      .prof_drop_idx_o     (prof_drop_idx_o),
-      .prof_rd_valid_o     (prof_rd_valid_o),
-      .prof_rd_ready_i     (prof_rd_ready_i),
-      .prof_rd_addr_o      (prof_rd_addr_o),
-      .prof_rd_data_valid_i(prof_rd_data_valid_i),
-      .prof_rd_data_i      (prof_rd_data_i),
-      .job_valid_o         (job_valid),
-      .job_ready_i         (job_ready),
-      .job_o               (job),
-      .rej_valid_o         (rej_valid),
-      .rej_ready_i         (rej_ready),
-      .rej_o               (rej)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .desc_valid_i        (desc_valid),
+    .desc_ready_o        (desc_ready),
+    .desc_i              (desc),
+    .desc_ring_i         (desc_ring),
+    .desc_slot_i         (desc_slot),
+    .desc_err_i          (desc_err),
+    .ring_abort_i        (ring_abort),
+    .desc_beat_valid_i   (desc_beat_valid),
+    .desc_beat_index_i   (desc_beat_index),
+    .desc_beat_i         (desc_beat),
+    .prof_enabled_i      (prof_enabled_i),
+    .prof_take_o         (prof_take_o),
+    .prof_take_idx_o     (prof_take_idx_o),
+    .prof_drop_o         (prof_drop_o),
+    .prof_drop_idx_o     (prof_drop_idx_o),
+    .prof_rd_valid_o     (prof_rd_valid_o),
+    .prof_rd_ready_i     (prof_rd_ready_i),
+    .prof_rd_addr_o      (prof_rd_addr_o),
+    .prof_rd_data_valid_i(prof_rd_data_valid_i),
+    .prof_rd_data_i      (prof_rd_data_i),
+    .job_valid_o         (job_valid),
+    .job_ready_i         (job_ready),
+    .job_o               (job),
+    .rej_valid_o         (rej_valid),
+    .rej_ready_i         (rej_ready),
+    .rej_o               (rej)
   );
 
   // ==========================================================================
@@ -293,34 +293,34 @@ module alc_jobq
   logic                  cwrite_err;
 
   alc_jobq_cmpl #(
-      .NUM_CORES(NUM_CORES)
+    .NUM_CORES(NUM_CORES)
   ) u_cmpl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rec_valid_i   (rec_valid_i),
-      .rec_ready_o   (rec_ready_o),
-      .rec_i         (rec_i),
-      .local_valid_i (local_valid),
-      .local_ready_o (local_ready),
-      .local_i       (local_record),
-      .written_o     (written),
-      .written_ring_o(written_ring),
-      .cring_cfg_i   (cring_cfg_i),
-      .cring_clear_i (cring_clear_i),
-      .cring_prod_o  (cring_prod_o),
-      .cwerr_clear_i (cwerr_clear_i),
-      .wr_req_valid_o(wr_req_valid_o),
-      .wr_req_ready_i(wr_req_ready_i),
-      .wr_req_o      (wr_req_o),
-      .wr_valid_o    (wr_valid_o),
-      .wr_ready_i    (wr_ready_i),
-      .wr_beat_o     (wr_beat_o),
-      .wr_rsp_valid_i(wr_rsp_valid_i),
-      .wr_rsp_err_i  (wr_rsp_err_i),
-      .record_done_o (record_done),
-      .job_err_o     (job_err),
-      .cwrite_err_o  (cwrite_err),
-      .err_event_o   (err_event_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rec_valid_i   (rec_valid_i),
+    .rec_ready_o   (rec_ready_o),
+    .rec_i         (rec_i),
+    .local_valid_i (local_valid),
+    .local_ready_o (local_ready),
+    .local_i       (local_record),
+    .written_o     (written),
+    .written_ring_o(written_ring),
+    .cring_cfg_i   (cring_cfg_i),
+    .cring_clear_i (cring_clear_i),
+    .cring_prod_o  (cring_prod_o),
+    .cwerr_clear_i (cwerr_clear_i),
+    .wr_req_valid_o(wr_req_valid_o),
+    .wr_req_ready_i(wr_req_ready_i),
+    .wr_req_o      (wr_req_o),
+    .wr_valid_o    (wr_valid_o),
+    .wr_ready_i    (wr_ready_i),
+    .wr_beat_o     (wr_beat_o),
+    .wr_rsp_valid_i(wr_rsp_valid_i),
+    .wr_rsp_err_i  (wr_rsp_err_i),
+    .record_done_o (record_done),
+    .job_err_o     (job_err),
+    .cwrite_err_o  (cwrite_err),
+    .err_event_o   (err_event_o)
   );
 
   // ==========================================================================
@@ -407,8 +407,7 @@ module alc_jobq
   end
 
   `ALC_ASSERT(a_jobq_exactly_once, written_count_q <= passed_count_q)
-  `ALC_ASSERT(a_jobq_in_flight_bound,
-              passed_count_q - written_count_q <= longint'(MaxInFlight))
+  `ALC_ASSERT(a_jobq_in_flight_bound, passed_count_q - written_count_q <= longint'(MaxInFlight))
 `endif
 
 endmodule

@@ -7,43 +7,43 @@
 module alc_jobq_cmpl
   import alc_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 16,
-    parameter int unsigned REC_DEPTH = 1
+  parameter int unsigned NUM_CORES = 16,
+  parameter int unsigned REC_DEPTH = 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // records from the cores and from the job queue itself
-    input  logic        [ NUM_CORES-1:0] rec_valid_i,
-    output logic        [ NUM_CORES-1:0] rec_ready_o,
-    input  alc_record_t [ NUM_CORES-1:0] rec_i,
-    input  logic                         local_valid_i,
-    output logic                         local_ready_o,
-    input  alc_record_t                  local_i,
-    output logic                         written_o,
-    output logic        [ALC_RING_W-1:0] written_ring_o,
+  // records from the cores and from the job queue itself
+  input  logic        [ NUM_CORES-1:0] rec_valid_i,
+  output logic        [ NUM_CORES-1:0] rec_ready_o,
+  input  alc_record_t [ NUM_CORES-1:0] rec_i,
+  input  logic                         local_valid_i,
+  output logic                         local_ready_o,
+  input  alc_record_t                  local_i,
+  output logic                         written_o,
+  output logic        [ALC_RING_W-1:0] written_ring_o,
 
-    // completion ring
-    input  alc_cring_cfg_t                  cring_cfg_i,
-    input  logic                            cring_clear_i,
-    output logic           [ALC_SLOT_W-1:0] cring_prod_o,
-    input  logic                            cwerr_clear_i,
+  // completion ring
+  input  alc_cring_cfg_t                  cring_cfg_i,
+  input  logic                            cring_clear_i,
+  output logic           [ALC_SLOT_W-1:0] cring_prod_o,
+  input  logic                            cwerr_clear_i,
 
-    // write client of alc_dma
-    output logic         wr_req_valid_o,
-    input  logic         wr_req_ready_i,
-    output alc_mem_req_t wr_req_o,
-    output logic         wr_valid_o,
-    input  logic         wr_ready_i,
-    output alc_wr_beat_t wr_beat_o,
-    input  logic         wr_rsp_valid_i,
-    input  logic         wr_rsp_err_i,
+  // write client of alc_dma
+  output logic         wr_req_valid_o,
+  input  logic         wr_req_ready_i,
+  output alc_mem_req_t wr_req_o,
+  output logic         wr_valid_o,
+  input  logic         wr_ready_i,
+  output alc_wr_beat_t wr_beat_o,
+  input  logic         wr_rsp_valid_i,
+  input  logic         wr_rsp_err_i,
 
-    // events
-    output logic           record_done_o,
-    output logic           job_err_o,
-    output logic           cwrite_err_o,
-    output alc_err_event_t err_event_o
+  // events
+  output logic           record_done_o,
+  output logic           job_err_o,
+  output logic           cwrite_err_o,
+  output alc_err_event_t err_event_o
 );
 
   localparam int unsigned NumSources = NUM_CORES + 1;
@@ -83,15 +83,15 @@ module alc_jobq_cmpl
   assign source_valid = {local_valid_i, rec_valid_i};
 
   alc_rr_arb #(
-      .NUM(NumSources)
+    .NUM(NumSources)
   ) u_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (source_valid),
-      .advance_i    (push),
-      .grant_o      (source_grant),
-      .grant_idx_o  (grant_index),
-      .grant_valid_o(grant_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (source_valid),
+    .advance_i    (push),
+    .grant_o      (source_grant),
+    .grant_idx_o  (grant_index),
+    .grant_valid_o(grant_valid)
   );
 
   // the grant is one-hot, so the sources are merged by AND-OR
@@ -136,21 +136,21 @@ module alc_jobq_cmpl
   assign local_ready_o = source_grant[NUM_CORES] && live_q && fifo_in_ready;
 
   alc_fifo #(
-      .WIDTH(StoredWidth),
-      .DEPTH(REC_DEPTH)
+    .WIDTH(StoredWidth),
+    .DEPTH(REC_DEPTH)
   ) u_rec_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  (granted_stored),
-      .out_valid_o(head_valid),
-      .out_ready_i(pop),
-      .out_data_o (head_stored),
-      // verilator lint_off PINCONNECTEMPTY
-      // occupancy is not needed beside the ready flag
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (push),
+    .in_ready_o (fifo_in_ready),
+    .in_data_i  (granted_stored),
+    .out_valid_o(head_valid),
+    .out_ready_i(pop),
+    .out_data_o (head_stored),
+    // verilator lint_off PINCONNECTEMPTY
+    // occupancy is not needed beside the ready flag
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // ==========================================================================

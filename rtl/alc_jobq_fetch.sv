@@ -7,42 +7,42 @@
 module alc_jobq_fetch
   import alc_pkg::*;
 #(
-    parameter  int unsigned MAX_READS = 4,
-    localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS)
+  parameter  int unsigned MAX_READS = 4,
+  localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // ring registers
-    input  alc_ring_cfg_t [ALC_NUM_RINGS-1:0]                 ring_cfg_i,
-    input  logic          [ALC_NUM_RINGS-1:0]                 ring_clear_i,
-    output logic          [ALC_NUM_RINGS-1:0][ALC_SLOT_W-1:0] ring_cons_o,
-    output logic          [ALC_NUM_RINGS-1:0]                 ring_running_o,
-    output logic          [ALC_NUM_RINGS-1:0]                 ring_halted_o,
-    output logic          [ALC_NUM_RINGS-1:0]                 ring_reads_pending_o,
-    output logic                                              ring_halt_o,
+  // ring registers
+  input  alc_ring_cfg_t [ALC_NUM_RINGS-1:0]                 ring_cfg_i,
+  input  logic          [ALC_NUM_RINGS-1:0]                 ring_clear_i,
+  output logic          [ALC_NUM_RINGS-1:0][ALC_SLOT_W-1:0] ring_cons_o,
+  output logic          [ALC_NUM_RINGS-1:0]                 ring_running_o,
+  output logic          [ALC_NUM_RINGS-1:0]                 ring_halted_o,
+  output logic          [ALC_NUM_RINGS-1:0]                 ring_reads_pending_o,
+  output logic                                              ring_halt_o,
 
-    // read client of alc_dma
-    output logic         rd_req_valid_o,
-    input  logic         rd_req_ready_i,
-    output alc_mem_req_t rd_req_o,
-    input  logic         rd_valid_i,
-    output logic         rd_ready_o,
-    input  alc_rd_beat_t rd_beat_i,
+  // read client of alc_dma
+  output logic         rd_req_valid_o,
+  input  logic         rd_req_ready_i,
+  output alc_mem_req_t rd_req_o,
+  input  logic         rd_valid_i,
+  output logic         rd_ready_o,
+  input  alc_rd_beat_t rd_beat_i,
 
-    // descriptors passed by the consumer index, lowest ring first
-    output logic      [ALC_NUM_RINGS-1:0] ring_queued_o,
-    output logic                          desc_valid_o,
-    input  logic                          desc_ready_i,
-    output alc_desc_t                     desc_o,
-    output logic      [   ALC_RING_W-1:0] desc_ring_o,
-    output logic      [   ALC_SLOT_W-1:0] desc_slot_o,
-    output logic                          desc_err_o,
+  // descriptors passed by the consumer index, lowest ring first
+  output logic      [ALC_NUM_RINGS-1:0] ring_queued_o,
+  output logic                          desc_valid_o,
+  input  logic                          desc_ready_i,
+  output alc_desc_t                     desc_o,
+  output logic      [   ALC_RING_W-1:0] desc_ring_o,
+  output logic      [   ALC_SLOT_W-1:0] desc_slot_o,
+  output logic                          desc_err_o,
 
-    // address beats of the taken descriptor, one per cycle after the take
-    output logic                  desc_beat_valid_o,
-    output logic [ BeatWidth-1:0] desc_beat_index_o,
-    output logic [ALC_DATA_W-1:0] desc_beat_o
+  // address beats of the taken descriptor, one per cycle after the take
+  output logic                  desc_beat_valid_o,
+  output logic [ BeatWidth-1:0] desc_beat_index_o,
+  output logic [ALC_DATA_W-1:0] desc_beat_o
 );
 
   localparam int unsigned CountWidth = $clog2(MAX_READS + 1);
@@ -194,21 +194,21 @@ module alc_jobq_fetch
 
   // ring and buffer of every read in flight, in request order
   alc_fifo #(
-      .WIDTH($bits(order_entry_t)),
-      .DEPTH(MAX_READS)
+    .WIDTH($bits(order_entry_t)),
+    .DEPTH(MAX_READS)
   ) u_order_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (issue),
-      .in_ready_o (order_in_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_out_valid),
-      .out_ready_i(burst_done),
-      .out_data_o (order_out),
-      // verilator lint_off PINCONNECTEMPTY
-      // the in_ready flag already bounds the reads in flight
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (issue),
+    .in_ready_o (order_in_ready),
+    .in_data_i  (order_in),
+    .out_valid_o(order_out_valid),
+    .out_ready_i(burst_done),
+    .out_data_o (order_out),
+    // verilator lint_off PINCONNECTEMPTY
+    // the in_ready flag already bounds the reads in flight
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // A ring issues its reads in slot order and keeps its bursts in the same
@@ -271,17 +271,17 @@ module alc_jobq_fetch
   logic [    ALC_DATA_W-1:0] store_rdata;
 
   alc_ram_1r1w #(
-      .DEPTH(StoreDepth),
-      .WIDTH(ALC_DATA_W)
+    .DEPTH(StoreDepth),
+    .WIDTH(ALC_DATA_W)
   ) u_store (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (store_re),
-      .raddr_i(store_raddr),
-      .rdata_o(store_rdata),
-      .we_i   (beat_take),
-      .waddr_i({order_head.index, beat_q}),
-      .wdata_i(rd_beat_i.data)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (store_re),
+    .raddr_i(store_raddr),
+    .rdata_o(store_rdata),
+    .we_i   (beat_take),
+    .waddr_i({order_head.index, beat_q}),
+    .wdata_i(rd_beat_i.data)
   );
 
   // ==========================================================================
@@ -311,21 +311,21 @@ module alc_jobq_fetch
     assign queue_push[ring] = burst_kept && (order_head.ring == ALC_RING_W'(ring));
 
     alc_fifo #(
-        .WIDTH(BufferWidth),
-        .DEPTH(NumBuffers)
+      .WIDTH(BufferWidth),
+      .DEPTH(NumBuffers)
     ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (queue_push[ring]),
-        .in_ready_o (queue_room[ring]),
-        .in_data_i  (order_head.index),
-        .out_valid_o(queued[ring]),
-        .out_ready_i(take && (sel_ring_q == ALC_RING_W'(ring))),
-        .out_data_o (head_index[ring]),
-        // verilator lint_off PINCONNECTEMPTY
-        // the buffer count already bounds every queue
-        .count_o    ()
-        // verilator lint_on PINCONNECTEMPTY
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_push[ring]),
+      .in_ready_o (queue_room[ring]),
+      .in_data_i  (order_head.index),
+      .out_valid_o(queued[ring]),
+      .out_ready_i(take && (sel_ring_q == ALC_RING_W'(ring))),
+      .out_data_o (head_index[ring]),
+      // verilator lint_off PINCONNECTEMPTY
+      // the buffer count already bounds every queue
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
     );
   end
 

@@ -7,47 +7,47 @@
 module alc_jobq_valid
   import alc_pkg::*;
 #(
-    parameter  int unsigned MAX_COUPLES   = 2048,
-    parameter  int unsigned ADDR_WIDTH    = 40,
-    localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7,
-    localparam int unsigned BeatWidth     = $clog2(ALC_DESC_BEATS)
+  parameter  int unsigned MAX_COUPLES   = 2048,
+  parameter  int unsigned ADDR_WIDTH    = 40,
+  localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7,
+  localparam int unsigned BeatWidth     = $clog2(ALC_DESC_BEATS)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // descriptors from the fetch stage
-    input  logic                          desc_valid_i,
-    output logic                          desc_ready_o,
-    input  alc_desc_t                     desc_i,
-    input  logic      [   ALC_RING_W-1:0] desc_ring_i,
-    input  logic      [   ALC_SLOT_W-1:0] desc_slot_i,
-    input  logic                          desc_err_i,
-    input  logic      [ALC_NUM_RINGS-1:0] ring_abort_i,
-    input  logic                          desc_beat_valid_i,
-    input  logic      [    BeatWidth-1:0] desc_beat_index_i,
-    input  logic      [   ALC_DATA_W-1:0] desc_beat_i,
+  // descriptors from the fetch stage
+  input  logic                          desc_valid_i,
+  output logic                          desc_ready_o,
+  input  alc_desc_t                     desc_i,
+  input  logic      [   ALC_RING_W-1:0] desc_ring_i,
+  input  logic      [   ALC_SLOT_W-1:0] desc_slot_i,
+  input  logic                          desc_err_i,
+  input  logic      [ALC_NUM_RINGS-1:0] ring_abort_i,
+  input  logic                          desc_beat_valid_i,
+  input  logic      [    BeatWidth-1:0] desc_beat_index_i,
+  input  logic      [   ALC_DATA_W-1:0] desc_beat_i,
 
-    // profile references and table reads
-    input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
-    output logic                        prof_take_o,
-    output logic [   ALC_PROFILE_W-1:0] prof_take_idx_o,
-    output logic                        prof_drop_o,
-    output logic [   ALC_PROFILE_W-1:0] prof_drop_idx_o,
-    output logic                        prof_rd_valid_o,
-    input  logic                        prof_rd_ready_i,
-    output logic [   ProfAddrWidth-1:0] prof_rd_addr_o,
-    input  logic                        prof_rd_data_valid_i,
-    input  logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
+  // profile references and table reads
+  input  logic [ALC_NUM_PROFILES-1:0] prof_enabled_i,
+  output logic                        prof_take_o,
+  output logic [   ALC_PROFILE_W-1:0] prof_take_idx_o,
+  output logic                        prof_drop_o,
+  output logic [   ALC_PROFILE_W-1:0] prof_drop_idx_o,
+  output logic                        prof_rd_valid_o,
+  input  logic                        prof_rd_ready_i,
+  output logic [   ProfAddrWidth-1:0] prof_rd_addr_o,
+  input  logic                        prof_rd_data_valid_i,
+  input  logic [ ALC_LITE_DATA_W-1:0] prof_rd_data_i,
 
-    // accepted jobs
-    output logic         job_valid_o,
-    input  logic         job_ready_i,
-    output alc_job_ctx_t job_o,
+  // accepted jobs
+  output logic         job_valid_o,
+  input  logic         job_ready_i,
+  output alc_job_ctx_t job_o,
 
-    // rejection records
-    output logic        rej_valid_o,
-    input  logic        rej_ready_i,
-    output alc_record_t rej_o
+  // rejection records
+  output logic        rej_valid_o,
+  input  logic        rej_ready_i,
+  output alc_record_t rej_o
 );
 
   // ==========================================================================
@@ -218,34 +218,34 @@ module alc_jobq_valid
   end
 
   alc_rem #(
-      .NUM_VALUES   (NumRems),
-      .VALUE_WIDTH  (ValueWidth),
-      .DIVISOR_WIDTH(ALC_RES_W)
+    .NUM_VALUES   (NumRems),
+    .VALUE_WIDTH  (ValueWidth),
+    .DIVISOR_WIDTH(ALC_RES_W)
   ) u_rem (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (rem_start),
-      .value_i  (rem_value),
-      .divisor_i(ctx_q.code.period),
-      .busy_o   (rem_busy),
-      .done_o   (rem_done),
-      .rem_o    (rem_result)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (rem_start),
+    .value_i  (rem_value),
+    .divisor_i(ctx_q.code.period),
+    .busy_o   (rem_busy),
+    .done_o   (rem_done),
+    .rem_o    (rem_result)
   );
 
   assign gcd_modulus = (ctx_q.n_couples[1:0] == 2'd0) ? ValueWidth'(ctx_q.n_couples >> 2) :
                                                          ValueWidth'(ctx_q.n_couples);
 
   alc_gcd #(
-      .WIDTH(ValueWidth)
+    .WIDTH(ValueWidth)
   ) u_gcd (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (gcd_start),
-      .a_i      (ValueWidth'(prof_rd_data_i[ALC_INDEX_W-1:0])),
-      .b_i      (gcd_modulus),
-      .busy_o   (gcd_busy),
-      .done_o   (gcd_done),
-      .coprime_o(gcd_coprime)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (gcd_start),
+    .a_i      (ValueWidth'(prof_rd_data_i[ALC_INDEX_W-1:0])),
+    .b_i      (gcd_modulus),
+    .busy_o   (gcd_busy),
+    .done_o   (gcd_done),
+    .coprime_o(gcd_coprime)
   );
 
   // ==========================================================================

@@ -7,49 +7,49 @@
 module alc_out
   import alc_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
   // drain handshake of alc_enc and the context of the draining half
-  input  logic                               drain_take_i,
+  input  logic                                 drain_take_i,
   // Only the ids, addresses, re-encode mode and CRC are read.
   // verilator lint_off UNUSEDSIGNAL
-  input  alc_drain_ctx_t                     drain_ctx_i,
+  input  alc_drain_ctx_t                       drain_ctx_i,
   // verilator lint_on UNUSEDSIGNAL
   // job from alc_enc
-  input  logic                               job_valid_i,
-  output logic                               job_ready_o,
-  input  alc_status_e                        job_status_i,
-  input  logic         [     ALC_HALF_W-1:0] job_half_iters_i,
-  input  logic                               job_write_i,
+  input  logic                                 job_valid_i,
+  output logic                                 job_ready_o,
+  input  alc_status_e                          job_status_i,
+  input  logic           [     ALC_HALF_W-1:0] job_half_iters_i,
+  input  logic                                 job_write_i,
   // couples from alc_enc
-  input  logic                               cpl_valid_i,
-  output logic                               cpl_ready_o,
-  input  logic         [                1:0] cpl_dec_i,
-  input  logic         [ALC_NUM_STREAMS-1:0] cpl_code_i,
-  input  logic         [ALC_NUM_STREAMS-1:0] cpl_code_en_i,
-  input  logic                               cpl_last_i,
+  input  logic                                 cpl_valid_i,
+  output logic                                 cpl_ready_o,
+  input  logic           [                1:0] cpl_dec_i,
+  input  logic           [ALC_NUM_STREAMS-1:0] cpl_code_i,
+  input  logic           [ALC_NUM_STREAMS-1:0] cpl_code_en_i,
+  input  logic                                 cpl_last_i,
   // job summary from alc_enc
-  input  logic                               sum_valid_i,
-  output logic                               sum_ready_o,
-  input  logic                               sum_end_err_i,
-  input  logic         [   ALC_ERRCNT_W-1:0] sum_chan_errors_i,
+  input  logic                                 sum_valid_i,
+  output logic                                 sum_ready_o,
+  input  logic                                 sum_end_err_i,
+  input  logic           [   ALC_ERRCNT_W-1:0] sum_chan_errors_i,
   // write client of alc_dma
-  output logic                               wr_req_valid_o,
-  input  logic                               wr_req_ready_i,
-  output alc_mem_req_t                       wr_req_o,
-  output logic                               wr_valid_o,
-  input  logic                               wr_ready_i,
-  output alc_wr_beat_t                       wr_beat_o,
-  input  logic                               wr_rsp_valid_i,
-  input  logic                               wr_rsp_err_i,
+  output logic                                 wr_req_valid_o,
+  input  logic                                 wr_req_ready_i,
+  output alc_mem_req_t                         wr_req_o,
+  output logic                                 wr_valid_o,
+  input  logic                                 wr_ready_i,
+  output alc_wr_beat_t                         wr_beat_o,
+  input  logic                                 wr_rsp_valid_i,
+  input  logic                                 wr_rsp_err_i,
   // record towards alc_jobq and release of the half
-  output logic                               rec_valid_o,
-  input  logic                               rec_ready_i,
-  output alc_record_t                        rec_o,
-  output logic                               drain_done_o,
+  output logic                                 rec_valid_o,
+  input  logic                                 rec_ready_i,
+  output alc_record_t                          rec_o,
+  output logic                                 drain_done_o,
   // abort of the draining job and the status its record takes
-  input  logic                               abort_i,
-  input  alc_status_e                        abort_status_i
+  input  logic                                 abort_i,
+  input  alc_status_e                          abort_status_i
 );
 
   // ==========================================================================
@@ -589,9 +589,9 @@ module alc_out
   `ALC_ASSERT_HANDSHAKE(a_out_sum_hold, sum_valid_i, sum_ready_o, sum_chan_errors_i)
   `ALC_ASSERT_IMPLY(a_out_no_4k_cross, wr_req_valid_o,
                     {1'b0, wr_req_o.addr[11:4]} + 9'(wr_req_o.len) < 9'(PageBeats))
-  `ALC_ASSERT_IMPLY(a_out_aligned, drain_take_i,
-                    (drain_ctx_i.dec_addr[3:0] == '0) &&
-                    (!reenc_on || (drain_ctx_i.code_addr[3:0] == '0)))
+  `ALC_ASSERT_IMPLY(
+    a_out_aligned, drain_take_i,
+    (drain_ctx_i.dec_addr[3:0] == '0) && (!reenc_on || (drain_ctx_i.code_addr[3:0] == '0)))
   `ALC_ASSERT_IMPLY(a_out_rsp_expected, wr_rsp_valid_i, responses_q != '0)
   `ALC_ASSERT_IMPLY(a_out_buffer_dec, write_beat[StreamDec], space[StreamDec])
   `ALC_ASSERT_IMPLY(a_out_buffer_code, write_beat[StreamCode], space[StreamCode])

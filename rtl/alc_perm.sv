@@ -109,7 +109,7 @@ module alc_perm
     offset_sum                 = sum_t'(offset_base) + sum_t'(cfg_i.q[offset_sel]);
     {offset_wrap, offset_addr} = wrap_once(offset_sum, n_ext);
 
-    offset_addr_res = res_add(offset_base_res, cfg_i.q_mod_p[offset_sel], period);
+    offset_addr_res            = res_add(offset_base_res, cfg_i.q_mod_p[offset_sel], period);
     if (offset_wrap) begin
       offset_addr_res = res_sub(offset_addr_res, cfg_i.n_mod_p, period);
     end
@@ -133,7 +133,7 @@ module alc_perm
   res_t       reduce_pos_res;
 
   always_comb begin
-    reduce_bit  = pos_q[bit_q];
+    reduce_bit                 = pos_q[bit_q];
 
     double_sum                 = sum_t'(base_q) << 1;
     {double_wrap, double_base} = wrap_once(double_sum, n_ext);
@@ -170,9 +170,9 @@ module alc_perm
   res_t       step_base_res;
 
   always_comb begin
-    step_last     = (sum_t'(pos_q) + 1'b1 == n_ext);
-    step_pos      = step_last ? '0 : pos_q + 1'b1;
-    step_pos_res  = step_last ? '0 : res_add(pos_res_q, res_t'(1), period);
+    step_last              = (sum_t'(pos_q) + 1'b1 == n_ext);
+    step_pos               = step_last ? '0 : pos_q + 1'b1;
+    step_pos_res           = step_last ? '0 : res_add(pos_res_q, res_t'(1), period);
 
     step_sum               = sum_t'(base_q) + sum_t'(cfg_i.p0);
     {step_wrap, step_base} = wrap_once(step_sum, n_ext);

@@ -7,19 +7,19 @@
 // The values and the divisor are read in every step, so the caller must hold
 // them from the cycle after start_i until done_o.
 module alc_rem #(
-    parameter  int unsigned NUM_VALUES    = 1,
-    parameter  int unsigned VALUE_WIDTH   = 12,
-    parameter  int unsigned DIVISOR_WIDTH = 3,
-    localparam int unsigned StepWidth     = $clog2(VALUE_WIDTH + 1)
+  parameter  int unsigned NUM_VALUES    = 1,
+  parameter  int unsigned VALUE_WIDTH   = 12,
+  parameter  int unsigned DIVISOR_WIDTH = 3,
+  localparam int unsigned StepWidth     = $clog2(VALUE_WIDTH + 1)
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        start_i,
-    input  logic [   NUM_VALUES-1:0][  VALUE_WIDTH-1:0] value_i,
-    input  logic [DIVISOR_WIDTH-1:0]                    divisor_i,
-    output logic                                        busy_o,
-    output logic                                        done_o,
-    output logic [   NUM_VALUES-1:0][DIVISOR_WIDTH-1:0] rem_o
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        start_i,
+  input  logic [   NUM_VALUES-1:0][  VALUE_WIDTH-1:0] value_i,
+  input  logic [DIVISOR_WIDTH-1:0]                    divisor_i,
+  output logic                                        busy_o,
+  output logic                                        done_o,
+  output logic [   NUM_VALUES-1:0][DIVISOR_WIDTH-1:0] rem_o
 );
 
   logic [NUM_VALUES-1:0][DIVISOR_WIDTH:0] partial_q;

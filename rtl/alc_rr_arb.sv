@@ -10,9 +10,9 @@ module alc_rr_arb #(
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
-  input  logic [NUM-1:0]      req_i,
+  input  logic [     NUM-1:0] req_i,
   input  logic                advance_i,
-  output logic [NUM-1:0]      grant_o,
+  output logic [     NUM-1:0] grant_o,
   output logic [IdxWidth-1:0] grant_idx_o,
   output logic                grant_valid_o
 );
@@ -22,18 +22,18 @@ module alc_rr_arb #(
   // first requester at or after the pointer
   always_comb begin
     logic                found;
-    logic [IdxWidth:0]   sum;
+    logic [  IdxWidth:0] sum;
     logic [IdxWidth-1:0] cand;
     found       = 1'b0;
     grant_o     = '0;
     grant_idx_o = '0;
     for (int unsigned offset = 0; offset < NUM; offset++) begin
-      sum  = {1'b0, next_q} + (IdxWidth + 1)'(offset);
+      sum = {1'b0, next_q} + (IdxWidth + 1)'(offset);
       cand = (sum >= (IdxWidth + 1)'(NUM)) ? IdxWidth'(sum - (IdxWidth + 1)'(NUM)) : IdxWidth'(sum);
       if (!found && req_i[cand]) begin
-        found             = 1'b1;
-        grant_o[cand]     = 1'b1;
-        grant_idx_o       = IdxWidth'(cand);
+        found         = 1'b1;
+        grant_o[cand] = 1'b1;
+        grant_idx_o   = IdxWidth'(cand);
       end
     end
     grant_valid_o = found;

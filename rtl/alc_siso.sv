@@ -59,27 +59,27 @@ module alc_siso
   // Half-iteration set-up
   // ==========================================================================
 
-  logic                      active_q;
-  logic                      dec2_q;
-  logic                      first_q;
-  logic    [ALC_COUNT_W-1:0] n_q;
-  logic                      w64_q;
-  logic    [ALC_SCALE_W-1:0] scale_q;
-  window_t                   last_win_q;
-  offset_t                   last_off_q;
-  offset_t                   full_off;
-  logic                      hi_done_q;
-  alc_trellis_t              trellis_q;
+  logic                           active_q;
+  logic                           dec2_q;
+  logic                           first_q;
+  logic         [ALC_COUNT_W-1:0] n_q;
+  logic                           w64_q;
+  logic         [ALC_SCALE_W-1:0] scale_q;
+  window_t                        last_win_q;
+  offset_t                        last_off_q;
+  offset_t                        full_off;
+  logic                           hi_done_q;
+  alc_trellis_t                   trellis_q;
 
-  logic    [ALC_COUNT_W-1:0] n_minus_one;
-  window_t                   last_win_d;
-  offset_t                   last_off_d;
-  offset_t                   full_off_d;
-  logic    [  HeadWidth-1:0] acq_pos_d;
-  logic    [ALC_COUNT_W-1:0] pro_pos_d;
-  logic                      acq_needed;
-  logic                      flush_q;
-  logic                      flushing;
+  logic         [ALC_COUNT_W-1:0] n_minus_one;
+  window_t                        last_win_d;
+  offset_t                        last_off_d;
+  offset_t                        full_off_d;
+  logic         [  HeadWidth-1:0] acq_pos_d;
+  logic         [ALC_COUNT_W-1:0] pro_pos_d;
+  logic                           acq_needed;
+  logic                           flush_q;
+  logic                           flushing;
 
   // A cancelled half-iteration leaves results in flight, so they are
   // discarded before the next start.
@@ -355,16 +355,16 @@ module alc_siso
   // ==========================================================================
 
   logic         [ALC_MAX_PROLOGUE-1:0] head_stored_q;
-  logic                          acq_run_q;
-  logic                          acq_done_q;
-  logic         [           6:0] acq_left_q;
-  logic         [ HeadWidth-1:0] acq_pos_q;
-  logic                          acq_issue;
-  logic         [           2:0] acq_valid_q;
-  logic         [           2:0] acq_last_q;
-  alc_step_in_t                  head_rdata;
-  alc_metrics_t                  acq_metrics;
-  logic                          acq_apply;
+  logic                                acq_run_q;
+  logic                                acq_done_q;
+  logic         [                 6:0] acq_left_q;
+  logic         [       HeadWidth-1:0] acq_pos_q;
+  logic                                acq_issue;
+  logic         [                 2:0] acq_valid_q;
+  logic         [                 2:0] acq_last_q;
+  alc_step_in_t                        head_rdata;
+  alc_metrics_t                        acq_metrics;
+  logic                                acq_apply;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
