@@ -479,41 +479,49 @@ merge, so their line numbers were moved to the assignments they were drawn
 from and the two rows were run again. Later changes to alc_core,
 alc_core_ctrl, alc_enc and alc_enc_acc moved the lines of rows 5, 8, 11, 24,
 25 and 38, so their recorded lines were updated and the six rows were run
-again with dv/mutants/run.sh. Every enabled row is killed.
+again with dv/mutants/run.sh. The row lines were then moved to where
+dv/mutants/run.sh finds their text in the present RTL. The text of row 13
+occurs three times in alc_derm, so the row names the second occurrence, in
+the register block nearest to where it was drawn, and it was run again.
+Every enabled row is killed. Of the 30 rows, 14 are in control logic and 16
+in datapath logic, one short of half in control, because two of the three
+rows that left after the merge were control rows and one of the three drawn
+in their place. Rows 12, 14, 19, 20, 21, 29 and 31 of the first draw had
+left the table before its first run, because their lines were gone by then.
 
 ====  ===========================  ============  ========  ========
 Row   Line                         Test          Status    Result
 ====  ===========================  ============  ========  ========
 1     alc_siso.sv:578              test-siso     enabled   killed
-2     alc_jobq_fetch.sv:496        test-ctrl     enabled   killed
+2     alc_jobq_fetch.sv:561        test-ctrl     enabled   killed
 3     alc_siso.sv:267              test-siso     enabled   killed
-4     alc_csr.sv:379               test-ctrl     enabled   killed
+4     alc_csr.sv:374               test-ctrl     enabled   killed
 5     alc_enc_acc.sv:238           test-slice    enabled   killed
-6     alc_rem.sv:54                test-ctrl     enabled   killed
-7     alc_csr.sv:548               test-ctrl     enabled   killed
+6     alc_rem.sv:55                test-ctrl     enabled   killed
+7     alc_csr.sv:562               test-ctrl     enabled   killed
 8     alc_core_ctrl.sv:317         test-core     enabled   killed
-10    alc_derm.sv:823              test-slice    enabled   killed
+10    alc_derm.sv:824              test-slice    enabled   killed
 11    alc_enc.sv:200               test-slice    enabled   killed
-13    alc_derm.sv:361              test-mutkill  enabled   killed
-15    alc_ext.sv:145               test-siso     enabled   killed
+13    alc_derm.sv:528              test-mutkill  enabled   killed
+15    alc_ext.sv:143               test-siso     enabled   killed
 16    alc_csr.sv:200               test-ctrl     enabled   killed
-17    alc_derm.sv:199              test-slice    waived    survived
-18    alc_jobq_fetch.sv:78         test-ctrl     enabled   killed
-22    alc_derm.sv:388              test-slice    enabled   killed
-23    alc_derm.sv:398              test-mutkill  enabled   killed
+17    alc_derm.sv:201              test-slice    waived    survived
+18    alc_jobq_fetch.sv:96         test-ctrl     enabled   killed
+22    alc_derm.sv:391              test-slice    enabled   killed
+23    alc_derm.sv:401              test-mutkill  enabled   killed
 24    alc_core.sv:440              test-core     enabled   killed
 25    alc_enc_acc.sv:184           test-slice    enabled   killed
-26    alc_jobq_fetch.sv:204        test-ctrl     enabled   killed
-27    alc_dma_rd.sv:221            test-dma      enabled   killed
-28    alc_jobq_fetch.sv:80         test-ctrl     enabled   killed
+26    alc_jobq_fetch.sv:241        test-ctrl     enabled   killed
+27    alc_dma_rd.sv:237            test-dma      enabled   killed
+28    alc_jobq_fetch.sv:98         test-ctrl     enabled   killed
 30    alc_perm.sv:66               test-core     enabled   killed
-32    alc_jobq_valid.sv:150        test-ctrl     enabled   killed
-33    alc_derm.sv:362              test-slice    enabled   killed
-34    alc_jobq_valid.sv:155        test-ctrl     enabled   killed
-37    alc_derm.sv:391              test-slice    enabled   killed
+32    alc_jobq_valid.sv:149        test-ctrl     enabled   killed
+33    alc_derm.sv:365              test-slice    enabled   killed
+34    alc_jobq_valid.sv:178        test-ctrl     enabled   killed
+37    alc_derm.sv:394              test-slice    enabled   killed
 38    alc_core_ctrl.sv:278         test-core     enabled   killed
 39    alc_core_fetch.sv:232        test-core     enabled   killed
-40    alc_jobq_valid.sv:331        test-ctrl     enabled   killed
+40    alc_jobq_valid.sv:359        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
 
 9. Job-queue proofs
