@@ -62,7 +62,7 @@ make lint test elab formal coverage mutants
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full, layout and small builds |
+| `make lint` | Verible format check of the RTL, then Verilator `-Wall` and slang on the full, layout and small builds |
 | `make test` | every self-checking unit and top-level test, the 16-core test and the throughput and latency runs, then one summary line |
 | `make elab` | Yosys elaboration of every build, no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, each property replayed as SVA in Verilator |
@@ -73,7 +73,8 @@ make lint test elab formal coverage mutants
 | `make formal-deep` | the exactly-once proof of alc_jobq with two rings and the cover that fills its completion ring, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with cells per unit against the budgets |
-| `make timing-layout`, `make timing-slice` | OpenSTA at the slow corner on those netlists, no wires, ideal clock |
+| `make timing-layout`, `make timing-slice` | OpenSTA on those netlists, no wires, ideal clock: setup at the slow corner, hold at both corners |
+| `make format` | Verible on every RTL file but the package, whose tables are aligned by hand |
 | `make synth` | the 16-core build, the slice synthesized once and the top read with it as a black box, cells, macros and timing |
 | `make pnr`, `make pnr-check` | layout of the two-core build in three levels (alc_siso block, alc_slice block, top), and the check of the reports of every level |
 | `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under the top-level tests of the two and four-core builds |
@@ -113,11 +114,12 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
-| cells of one alc_slice, 512 couples | 81,540 (mean of two) | at most 60,000 | `make pnr-synth` |
-| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 33,394 (16,518, 10,512, 6,337 and 27) | at most 25,000 | `make pnr-synth` |
-| cells and macros, two-core 512-couple layout build | 196,474 cells, 83 macros | | `make pnr-synth` |
+| cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | at most 60,000 | `make pnr-synth` |
+| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | at most 25,000 | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +111.1 ps, no endpoint failing, worst in alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
-| same, one slice at 512 couples | +223.7 ps (-938.0 ps as synthesized) | 0 | `make timing-slice` |
+| same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
+| worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 411 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
@@ -151,17 +153,22 @@ is known. None of them corrupts data or hangs the block in the tests run.
 
 | item | reason |
 | --- | --- |
-| slice over its cell budget | 81,540 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after three rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,424 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,088), alc_derm (10,240) and alc_core_ctrl (8,787: two stored job contexts of 840 bits, every field of which some port reads, and the three port selects). Gating the clock of the two context banks and reading the drain context in alc_enc in place of its 324-bit copy are the next levers. The layout hardens the slice as two levels for this reason |
-| shared units over their cell budget | 33,394 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq keeps two job contexts of 767 bits in flops, and alc_dma holds 10,512 cells since one read client was given a beat per clock. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
+| slice over its cell budget | 78,204 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after four rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,462 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,156), alc_derm (10,200) and alc_core_ctrl (8,443: two stored job contexts, every field of which some port reads). Giving the slice the top's ADDR_WIDTH in place of 48 address bits and having alc_crc read its polynomial from the drain port are the next levers. The layout hardens the slice as two levels for this reason |
+| shared units over their cell budget | 30,141 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq (14,861) keeps two job contexts in flops, because the next descriptor is validated while one job waits and a lower ring may overtake, and alc_dma holds 10,577 cells since one read client was given a beat per clock. ASAP7 has no enable flop and the flow marks its clock-gating cells dont-use, so every held bit costs a flop and a select. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not finished | `make pnr` has been started once, and no level has finished, so no layout figure is given in the results. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) passed global route with no overflow, a worst setup slack of -1.94 ps and a worst hold slack of -4.6 ps (WC) left after 50 minutes of repair in a 76-minute global route step. Its detailed route was in its third pass with 1,190 violations after 93 minutes, holding 14.2 GB, when the run had to stop. The alc_slice and top levels were not started. Hold repair took so long because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port missed hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
-| gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
+| gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset`. `make gl-top` was last run before the cell cuts in alc_out, alc_enc, alc_core_ctrl, alc_jobq and alc_csr and before its monitor bind gained the dispatch and half-state ports, and has not been run since. `make gl-reset` passed on the netlist with the alc_jobq and alc_csr cuts but not those of the slice |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.84 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 597.5 Mbit/s |
-| coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured. A cover group sampled on the rising clock edge did not count a one-cycle pulse register set on the edge before, so the pulse-driven groups sample on the falling edge. cg_reset and cg_abort still sample pulses on the rising edge and are hit today, but single-cycle events there can be under-counted |
+| coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
-| hold not reported | the timing targets report setup only. An intermediate slice netlist showed -12.3 ps hold at the fast corner with an ideal clock, which has not been analysed |
+| hold before layout | with an ideal clock and no wires, 411 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time | `.ci/run` took 2,586 s (about 43 minutes) on a fresh clone, on 8 cores shared with a layout run and, for its first 25 minutes, a second CI run: lint 42 s, test 986 s, elab 104 s, formal 579 s, coverage 272 s, mutants 603 s, against the half-hour aim. It chose 2 build jobs because only 9 GB were available. doc/verification.rst section 7 gives the times of each target |
+| abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
+| streams past the top of the address space | validation checks only the start address of each stream, so a stream that runs past 2^ADDR_WIDTH continues at address 0 with status OK. doc/interface.rst section 10 asks software to keep every buffer below 2^ADDR_WIDTH |
+| register rules without a test | reserved-bit reads, index writes at 2^SIZE or above, the interrupt latencies of doc/interface.rst section 5.2 and the two wait places for dispatch were specified from the RTL, and no test checks them yet |
+| files past the split size | alc_derm (about 740 lines of logic) and alc_siso (about 675) are past the split point of about 600 lines. alc_siso is the layout block, so it was not split while it was laid out |
+| mutant split | 14 of the 30 mutant rows are in control logic and 16 in datapath logic, against half and half, because rows left the table after merges (doc/verification.rst section 8) |
