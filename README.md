@@ -94,7 +94,10 @@ synthesized on its own and keeps the same SDC rules at its ports.
 
 ## Results
 
-The figures below were measured on the design as committed. Each names the
+The figures below were measured on the design as committed, except the rows
+marked as measured before the cell cuts in alc_out, alc_enc, alc_core_ctrl,
+alc_jobq and alc_csr, which change neither a cycle nor a decoded value
+(`make perf-top` and `make test-core` give the same figures). Each names the
 make target that measured it. Cell counts are from the flow's hierarchical
 synthesis to ASAP7 cells, before placement. Timing is estimated on that
 netlist after OpenROAD's repair_design has resized its drivers, with no
@@ -117,13 +120,14 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | at most 60,000 | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | at most 25,000 | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
-| worst setup slack, two-core build, slow corner, no wires, after repair_design | +111.1 ps, no endpoint failing, worst in alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| worst setup slack, two-core build, slow corner, no wires, after repair_design | +127.6 ps, no endpoint failing, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 411 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
-| cells and macros, 16-core 2,048-couple build | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner, no wires, after repair_design | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
-| gate-level reset from X, two-core netlist, Icarus | every control output known after reset | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 16 of 16 pass, 208,547 extrinsic writes checked | | `make gl-top` |
+| cells and macros, 16-core 2,048-couple build, before the cell cuts | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner, no wires, after repair_design, before the cell cuts | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
+| gate-level reset from X, two-core netlist with the alc_jobq and alc_csr cuts but not those of the slice, Icarus | every control output known after reset | | `make gl-reset` |
+| gate-level top-level tests, two-core netlist before the cell cuts, Verilator | 16 of 16 pass, 208,547 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other jobs | 372 s to build and 582 s to run the 16 tests, 16 minutes in all | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
