@@ -123,7 +123,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +127.6 ps, no endpoint failing, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
-| worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 411 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
+| worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 432 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build, before the cell cuts | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design, before the cell cuts | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist with the alc_jobq and alc_csr cuts but not those of the slice, Icarus | every control output known after reset | | `make gl-reset` |
@@ -169,7 +169,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | four replicas below the port rate | with four replicas the read port carries 0.84 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 597.5 Mbit/s |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
-| hold before layout | with an ideal clock and no wires, 411 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
+| hold before layout | with an ideal clock and no wires, 432 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time | `.ci/run` took 2,586 s (about 43 minutes) on a fresh clone, on 8 cores shared with a layout run and, for its first 25 minutes, a second CI run: lint 42 s, test 986 s, elab 104 s, formal 579 s, coverage 272 s, mutants 603 s, against the half-hour aim. It chose 2 build jobs because only 9 GB were available. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
 | streams past the top of the address space | validation checks only the start address of each stream, so a stream that runs past 2^ADDR_WIDTH continues at address 0 with status OK. doc/interface.rst section 10 asks software to keep every buffer below 2^ADDR_WIDTH |
