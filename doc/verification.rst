@@ -441,6 +441,33 @@ make mutants                1,641          603  29 killed, row 17 waived
 total                       7,931        2,586
 ====================  ===========  ===========  =====================================
 
+A later fresh-clone run, after the register and memory-side tests were added
+to make test-top, chose 2 build jobs and 4 mutant jobs with 8 GB available,
+beside a layout run in detailed route. It passed in about 2,050 s, with the
+times below.
+
+====================  ========  =====================
+Target                Time (s)  Note
+====================  ========  =====================
+make lint                   49
+make test                  706  10 passed, 0 failed
+make test-model             29
+make test-ram               32
+make test-siso              69
+make test-core             106
+make test-dma               59
+make test-ctrl             187
+make test-slice             88
+make test-top              362
+make test-top-full         311
+make perf-top              159
+make elab                   81
+make formal                402
+make coverage              250
+make mutants               561  29 killed, row 17 waived
+total                    2,049
+====================  ========  =====================
+
 The earlier run of make formal failed because the jobq proof reached its
 900 s limit. The three alc_dma proofs have a 900 s limit as well, because
 on a loaded machine their bounded runs take more than 400 s (dma_rd_short

@@ -120,6 +120,11 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | at most 60,000 | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | at most 25,000 | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
+| alc_siso block layout: cells and macros after the flow, utilization | 41,217 cells, 9 macros, 35.7% | at most 60,000 cells | `make pnr` (first level), `make pnr-check` |
+| alc_siso block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr`, `make pnr-check` |
+| alc_siso block layout: worst setup slack at WC and BC | -27.9 ps (in_step_i into the forward recursion) and +427.1 ps | 0 | `make pnr`, `make pnr-check` |
+| alc_siso block layout: worst hold slack at WC and BC | +46.9 ps and +8.7 ps | 0 | `make pnr`, `make pnr-check` |
+| alc_siso block layout: time and peak memory, 4 threads on a shared machine | 147 minutes, 14.7 GB (detailed route) | | `make pnr` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +127.6 ps, no endpoint failing, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
@@ -128,8 +133,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design, before the cell cuts | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist with the alc_jobq and alc_csr cuts but not those of the slice, Icarus | every control output known after reset | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist before the cell cuts, Verilator | 16 of 16 pass, 208,547 extrinsic writes checked | | `make gl-top` |
-| gate-level build and run time, 8 cores shared with other jobs | 372 s to build and 582 s to run the 16 tests, 16 minutes in all | | `make gl-top` |
-| line and branch coverage, merged unit and top-level tests | 99.4% lines, 99.0% branches, 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
+| gate-level build and run time, 8 cores shared with other jobs, before the cell cuts | 372 s to build and 582 s to run the 16 tests, 16 minutes in all | | `make gl-top` |
+| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,020 of 3,040), 98.7% branches (940 of 952), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 88 s | | `make formal` |
@@ -159,7 +164,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | --- | --- |
 | slice over its cell budget | 78,204 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after four rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,462 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,156), alc_derm (10,200) and alc_core_ctrl (8,443: two stored job contexts, every field of which some port reads). Giving the slice the top's ADDR_WIDTH in place of 48 address bits and having alc_crc read its polynomial from the drain port are the next levers. The layout hardens the slice as two levels for this reason |
 | shared units over their cell budget | 30,141 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq (14,861) keeps two job contexts in flops, because the next descriptor is validated while one job waits and a lower ring may overtake, and alc_dma holds 10,577 cells since one read client was given a beat per clock. ASAP7 has no enable flop and the flow marks its clock-gating cells dont-use, so every held bit costs a flop and a select. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
-| layout not finished | `make pnr` has been started once, and no level has finished, so no layout figure is given in the results. The alc_siso block (40,916 cells and 9 macros after synthesis, 43,806 after clock tree synthesis, 36% utilization) passed global route with no overflow, a worst setup slack of -1.94 ps and a worst hold slack of -4.6 ps (WC) left after 50 minutes of repair in a 76-minute global route step. Its detailed route was in its third pass with 1,190 violations after 93 minutes, holding 14.2 GB, when the run had to stop. The alc_slice and top levels were not started. Hold repair took so long because the block's input delays are taken from the ideal clock at its port, while its registers see about 390 ps of clock tree at WC, so every register fed from an input port missed hold by about that much after clock tree synthesis (-202.8 ps WC, -166.1 ps BC). Constraining the block ports from a virtual clock with the expected tree latency is the next step. In the same run `in_step_i` feeds the forward recursion of alc_siso without a register, which met setup only because the capturing registers see a late clock |
+| layout not finished | `make pnr` has been run twice and has not passed, so release 1.0 is not made. In the second run the alc_siso block (41,217 cells, 9 macros, 35.7% utilization) routed every net with no router DRC violation and met hold at both corners (+46.9 ps WC, +8.7 ps BC) and setup at BC (+427.1 ps), but missed setup at WC by 27.9 ps. The failing path runs from in_step_i, which feeds the forward recursion of alc_siso without a register, to the metric register of u_fwd. Block ports are timed from virtual clocks that carry the tree latency of the level (380 ps for inputs, 150 ps for outputs at the block), and this flop sees only 268 ps of tree, so the path carries 112 ps of that spread. A register on the step input, with the forward recursion one cycle later, is the fix. During that run the output delay of out_valid_o, which follows hi_cancel_i without a register, was added to the stored constraints after clock tree synthesis, the same line that syn/constraint.sdc now holds, so the run before it placed that port with the general output budget. The alc_slice and top levels have not been laid out. The first run had stopped in detailed route after hold repair that took 50 minutes, because the ports were then timed from the ideal clock |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset`. `make gl-top` was last run before the cell cuts in alc_out, alc_enc, alc_core_ctrl, alc_jobq and alc_csr and before its monitor bind gained the dispatch and half-state ports, and has not been run since. `make gl-reset` passed on the netlist with the alc_jobq and alc_csr cuts but not those of the slice |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
@@ -170,7 +175,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 432 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
-| CI time | `.ci/run` took 2,586 s (about 43 minutes) on a fresh clone, on 8 cores shared with a layout run and, for its first 25 minutes, a second CI run: lint 42 s, test 986 s, elab 104 s, formal 579 s, coverage 272 s, mutants 603 s, against the half-hour aim. It chose 2 build jobs because only 9 GB were available. doc/verification.rst section 7 gives the times of each target |
+| CI time | `.ci/run` took about 2,050 s (34 minutes) on a fresh clone, on 8 cores shared with a layout run in detailed route, which left it 8 GB and 2 build jobs: lint 49 s, test 706 s, elab 81 s, formal 402 s, coverage 250 s, mutants 561 s, against the half-hour aim. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
 | streams past the top of the address space | validation checks only the start address of each stream, so a stream that runs past 2^ADDR_WIDTH continues at address 0 with status OK. doc/interface.rst section 10 asks software to keep every buffer below 2^ADDR_WIDTH |
 | register rules without a test | reserved-bit reads, index writes at 2^SIZE or above, the interrupt latencies of doc/interface.rst section 5.2 and the two wait places for dispatch were specified from the RTL, and no test checks them yet |
