@@ -90,7 +90,11 @@ couples holds over 80,000 cells, more than the 60,000 cells whose routing
 fits the memory of one layout run here. alc_siso is laid out as a block,
 alc_slice is laid out as a block that places the alc_siso block once, and the
 top places the alc_slice block twice beside the shared units. Each level is
-synthesized on its own and keeps the same SDC rules at its ports.
+synthesized on its own and keeps the same SDC rules at its ports. The ports
+of a level are timed from two virtual clocks that carry the clock tree
+latency of the level, set in its config, so that the logic on the far side
+of a port is taken to run on the same tree. Only the alc_siso block has been
+laid out so far (see the known issues).
 
 ## Results
 
