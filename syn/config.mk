@@ -46,6 +46,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/al
 
 $(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK_DIR)/alc_slice.lef ;
 
+# The slice is read from its timing model alone, as the slice reads alc_siso.
+# The model has no parameters, so the MAX_COUPLES override of alc_top is
+# dropped with a warning. The block was built at 512 couples from its own
+# config, the same value the top gives.
+ALC_SLICE_ONLY = alc_slice alc_core alc_core_ctrl alc_core_fetch alc_core_crc alc_crc alc_derm \
+                 alc_enc alc_enc_acc alc_out alc_perm alc_siso alc_acs alc_ext
+override export VERILOG_FILES := $(filter-out $(patsubst %,$(ALC_HOME)/rtl/%.sv,$(ALC_SLICE_ONLY)),$(VERILOG_FILES))
+export SYNTH_SLANG_ARGS = -Wno-error=undefined-param-override
+
 # The slice takes M6 and below over its own area, so the top straps it on M7.
 export MAX_ROUTING_LAYER = M7
 export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl

@@ -41,6 +41,12 @@ override export ADDITIONAL_LIBS = $(ALC_MACRO_LIBS) $(ALC_SISO_DIR)/alc_siso_WC.
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_SISO_DIR)/alc_siso_BC.lib
 
 $(ALC_SISO_DIR)/alc_siso_WC.lib $(ALC_SISO_DIR)/alc_siso_BC.lib: $(ALC_SISO_DIR)/alc_siso.lef ;
+
+# The block is read from its timing model alone. Given its RTL as well, the
+# frontend black-boxes that module and hands the instance its local
+# parameters and generate variables, which the model lacks, so synthesis
+# stops at the hierarchy check.
+override export VERILOG_FILES := $(filter-out $(addprefix $(ALC_HOME)/rtl/,alc_siso.sv alc_acs.sv alc_ext.sv),$(VERILOG_FILES))
 endif
 
 # ----------------------------------------------------------------------------
