@@ -98,10 +98,11 @@ laid out so far (see the known issues).
 
 ## Results
 
-The figures below were measured on the design as committed, except the rows
-marked as measured before the cell cuts in alc_out, alc_enc, alc_core_ctrl,
-alc_jobq and alc_csr, which change neither a cycle nor a decoded value
-(`make perf-top` and `make test-core` give the same figures). Each names the
+The figures below were measured on the design as committed, except the two
+`make synth` rows, which were measured before the cell cuts in alc_out,
+alc_enc, alc_core_ctrl, alc_jobq and alc_csr. Those cuts change neither a
+cycle nor a decoded value (`make perf-top` and `make test-core` give the same
+figures). Each names the
 make target that measured it. Cell counts are from the flow's hierarchical
 synthesis to ASAP7 cells, before placement. Timing is estimated on that
 netlist after OpenROAD's repair_design has resized its drivers, with no
@@ -135,9 +136,9 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 432 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build, before the cell cuts | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design, before the cell cuts | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
-| gate-level reset from X, two-core netlist with the alc_jobq and alc_csr cuts but not those of the slice, Icarus | every control output known after reset | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist before the cell cuts, Verilator | 16 of 16 pass, 208,547 extrinsic writes checked | | `make gl-top` |
-| gate-level build and run time, 8 cores shared with other jobs, before the cell cuts | 372 s to build and 582 s to run the 16 tests, 16 minutes in all | | `make gl-top` |
+| gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
+| gate-level top-level tests, two-core netlist, Verilator | 41 of 41 pass, 560,687 extrinsic writes checked | | `make gl-top` |
+| gate-level build and run time, 8 cores shared with a layout run | 303 s to build and 1,243 s to run the 41 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,020 of 3,040), 98.7% branches (940 of 952), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
@@ -170,7 +171,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | shared units over their cell budget | 30,141 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq (14,861) keeps two job contexts in flops, because the next descriptor is validated while one job waits and a lower ring may overtake, and alc_dma holds 10,577 cells since one read client was given a beat per clock. ASAP7 has no enable flop and the flow marks its clock-gating cells dont-use, so every held bit costs a flop and a select. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not finished | `make pnr` has been run twice and has not passed, so release 1.0 is not made. In the second run the alc_siso block (41,217 cells, 9 macros, 35.7% utilization) routed every net with no router DRC violation and met hold at both corners (+46.9 ps WC, +8.7 ps BC) and setup at BC (+427.1 ps), but missed setup at WC by 27.9 ps. The failing path runs from in_step_i, which feeds the forward recursion of alc_siso without a register, to the metric register of u_fwd. Block ports are timed from virtual clocks that carry the tree latency of the level (380 ps for inputs, 150 ps for outputs at the block), and this flop sees only 268 ps of tree, so the path carries 112 ps of that spread. A register on the step input, with the forward recursion one cycle later, is the fix. During that run the output delay of out_valid_o, which follows hi_cancel_i without a register, was added to the stored constraints after clock tree synthesis, the same line that syn/constraint.sdc now holds, so the run before it placed that port with the general output budget. The alc_slice and top levels have not been laid out. The alc_slice level first stopped in synthesis, because the frontend black-boxed the RTL of alc_siso and gave the instance parameters that the block's timing model lacks. Each parent now reads its hardened block from the timing model alone, and the alc_slice synthesis then passed over the finished alc_siso block, on the slice RTL from before the cell cuts. The first run had stopped in detailed route after hold repair that took 50 minutes, because the ports were then timed from the ideal clock |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
-| gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset`. `make gl-top` was last run before the cell cuts in alc_out, alc_enc, alc_core_ctrl, alc_jobq and alc_csr and before its monitor bind gained the dispatch and half-state ports, and has not been run since. `make gl-reset` passed on the netlist with the alc_jobq and alc_csr cuts but not those of the slice |
+| gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
