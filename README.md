@@ -170,7 +170,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | slice over its cell budget | 78,204 cells per slice at 512 couples against 60,000 (`make pnr-synth`), after four rounds of cuts from 125,901. The rest is mainly the three alc_acs (7,462 each: the recursion loop, 16 distinct branch sums, their selects and 320 metric flops), alc_ext (10,156), alc_derm (10,200) and alc_core_ctrl (8,443: two stored job contexts, every field of which some port reads). Giving the slice the top's ADDR_WIDTH in place of 48 address bits and having alc_crc read its polynomial from the drain port are the next levers. The layout hardens the slice as two levels for this reason |
 | shared units over their cell budget | 30,141 cells at two cores against 25,000 (`make pnr-synth`). alc_jobq (14,861) keeps two job contexts in flops, because the next descriptor is validated while one job waits and a lower ring may overtake, and alc_dma holds 10,577 cells since one read client was given a beat per clock. ASAP7 has no enable flop and the flow marks its clock-gating cells dont-use, so every held bit costs a flop and a select. Moving the held contexts to the register-file macros cuts cells but adds about 19 macros and more area |
 | layout not finished | `make pnr` has been run twice and has not passed, so release 1.0 is not made. In the second run the alc_siso block (41,217 cells, 9 macros, 35.7% utilization) routed every net with no router DRC violation and met hold at both corners (+46.9 ps WC, +8.7 ps BC) and setup at BC (+427.1 ps), but missed setup at WC by 27.9 ps. The failing path runs from in_step_i, which feeds the forward recursion of alc_siso without a register, to the metric register of u_fwd. Block ports are timed from virtual clocks that carry the tree latency of the level (380 ps for inputs, 150 ps for outputs at the block), and this flop sees only 268 ps of tree, so the path carries 112 ps of that spread. A register on the step input, with the forward recursion one cycle later, is the fix. During that run the output delay of out_valid_o, which follows hi_cancel_i without a register, was added to the stored constraints after clock tree synthesis, the same line that syn/constraint.sdc now holds, so the run before it placed that port with the general output budget. The alc_slice and top levels have not been laid out. The alc_slice level first stopped in synthesis, because the frontend black-boxed the RTL of alc_siso and gave the instance parameters that the block's timing model lacks. Each parent now reads its hardened block from the timing model alone, and the alc_slice synthesis then passed over the finished alc_siso block, on the slice RTL from before the cell cuts. The first run had stopped in detailed route after hold repair that took 50 minutes, because the ports were then timed from the ideal clock |
-| 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
+| 16-core timing only estimated | the 16-core netlist, as measured before the cell cuts, meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
