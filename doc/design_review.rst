@@ -70,7 +70,7 @@ The findings of the first review are listed below.
      - The two-core 512-couple layout exceeded about 60,000 cells with small arrays in flops.
      - serious
      - Arrays of 1,024 bits or more sit behind macro-capable wrappers, write staging is shared, and the first synthesis reports cells per unit.
-     - make pnr-synth cell report per unit: 196,474 cells at two cores, 81,540 per slice against 60,000 and 33,394 in the shared units against 25,000, over the budgets and listed as known issues
+     - make pnr-synth cell report per unit: 186,549 cells at two cores, 78,204 per slice against 60,000 and 30,141 in the shared units against 25,000, over the budgets and listed as known issues
    * - DR-10
      - Window boundaries start at zero in the first iteration and may cost accuracy at rate 6/7.
      - open
