@@ -444,7 +444,9 @@ total                       7,931        2,586
 A later fresh-clone run, after the register and memory-side tests were added
 to make test-top, chose 2 build jobs and 4 mutant jobs with 8 GB available,
 beside a layout run in detailed route. It passed in about 2,050 s, with the
-times below.
+times below. A run of the same checks on the idle machine, with 22 GB
+available, chose 4 build jobs and 8 mutant jobs and passed in 1,613 s (lint
+36 s, test 455 s, elab 75 s, formal 405 s, coverage 148 s, mutants 494 s).
 
 ====================  ========  =====================
 Target                Time (s)  Note

@@ -148,6 +148,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 29 of 30, row 17 waived and proved equivalent (eqy and sby) | 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,613 s (36, 455, 75, 405, 148 and 494 s) | 1,800 s | `.ci/run` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -180,7 +181,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 432 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
-| CI time | `.ci/run` took about 2,050 s (34 minutes) on a fresh clone, on 8 cores shared with a layout run in detailed route, which left it 8 GB and 2 build jobs: lint 49 s, test 706 s, elab 81 s, formal 402 s, coverage 250 s, mutants 561 s, against the half-hour aim. doc/verification.rst section 7 gives the times of each target |
+| CI time on a shared machine | `.ci/run` took 1,613 s on an idle 8-core machine, within the half-hour aim, but about 2,050 s beside a layout run in detailed route, which left it 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
 | streams past the top of the address space | validation checks only the start address of each stream, so a stream that runs past 2^ADDR_WIDTH continues at address 0 with status OK. doc/interface.rst section 10 asks software to keep every buffer below 2^ADDR_WIDTH |
 | register rules without a test | reserved-bit reads, index writes at 2^SIZE or above, the interrupt latencies of doc/interface.rst section 5.2 and the two wait places for dispatch were specified from the RTL, and no test checks them yet |
