@@ -21,6 +21,9 @@ alc_dma.sv
 alc_perm.sv
 alc_acs.sv
 alc_ext.sv
+alc_siso_fwd.sv
+alc_siso_acq.sv
+alc_siso_bound.sv
 alc_siso.sv
 alc_core_crc.sv
 alc_core_fetch.sv

@@ -32,7 +32,6 @@ module alc_siso
   localparam int unsigned OffsetWidth = $clog2(ALC_MAX_WINDOW);
   localparam int unsigned WindowWidth = $clog2(ALC_MAX_WINDOWS) + 1;
   localparam int unsigned HeadWidth = $clog2(ALC_MAX_PROLOGUE);
-  localparam int unsigned BoundDepth = 2 * ALC_MAX_WINDOWS;
   // A credit is held from the backward issue until the FIFO pops the
   // result, ten cycles when out_ready_i stays high, so eleven entries keep
   // the backward pass at one step per clock.
@@ -75,9 +74,6 @@ module alc_siso
   window_t                        last_win_d;
   offset_t                        last_off_d;
   offset_t                        full_off_d;
-  logic         [  HeadWidth-1:0] acq_pos_d;
-  logic         [ALC_COUNT_W-1:0] pro_pos_d;
-  logic                           acq_needed;
   logic                           flush_q;
   logic                           flushing;
 
@@ -89,30 +85,9 @@ module alc_siso
   assign full_off_d = hi_cfg_i.window64 ? FullOffset64 : FullOffset32;
   assign last_off_d = offset_t'(n_minus_one) & full_off_d;
   assign full_off = w64_q ? FullOffset64 : FullOffset32;
-  assign acq_needed = hi_cfg_i.first && (hi_cfg_i.prologue != '0);
 
   assign last_win_d = hi_cfg_i.window64 ? window_t'(n_minus_one >> OffsetWidth) :
                                           window_t'(n_minus_one >> (OffsetWidth - 1));
-
-  // first acquisition position (Lp - 1) mod N, where Lp <= 64 < 2N
-  always_comb begin
-    logic [ALC_COUNT_W-1:0] top;
-    top = ALC_COUNT_W'(hi_cfg_i.prologue) - 1'b1;
-    if (top >= hi_cfg_i.n_couples) begin
-      top = top - hi_cfg_i.n_couples;
-    end
-    acq_pos_d = HeadWidth'(top);
-  end
-
-  // first forward prologue position (N - Lp) mod N
-  always_comb begin
-    logic [ALC_COUNT_W-1:0] lead;
-    lead = hi_cfg_i.n_couples - ALC_COUNT_W'(hi_cfg_i.prologue);
-    if (ALC_COUNT_W'(hi_cfg_i.prologue) > hi_cfg_i.n_couples) begin
-      lead = lead + hi_cfg_i.n_couples;
-    end
-    pro_pos_d = lead;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,180 +115,50 @@ module alc_siso
   // Forward pass
   // ==========================================================================
 
-  logic    [            6:0] fwd_pro_q;
-  logic    [ALC_COUNT_W-1:0] fwd_pos_q;
-  logic    [ALC_COUNT_W-1:0] pro_pos_q;
-  logic    [ALC_COUNT_W-1:0] head_pos;
-  window_t                   fwd_win_q;
-  offset_t                   fwd_off_q;
-  window_t                   fwd_done_win_q;
-  window_t                   bwd_win_q;
-  offset_t                   bwd_off_q;
-  logic                      fwd_main;
-  logic                      fwd_last_held;
-  logic                      fwd_at_last;
-  logic                      bank_free;
-  logic                      accept;
-  logic                      main_accept;
-  logic                      fwd_win_end;
+  window_t                        bwd_win_q;
+  offset_t                        bwd_off_q;
+  window_t                        fwd_done_win;
+  logic                           head_we;
+  logic           [HeadWidth-1:0] head_addr;
+  alc_step_in_t                   head_step;
+  logic                           wr_valid;
+  logic                           wr_bank;
+  offset_t                        wr_addr;
+  alc_metrics_t                   wr_alpha;
+  alc_step_in_t                   wr_step;
+  alc_step_meta_t                 wr_meta;
 
-  assign fwd_main = (fwd_pro_q == '0) && (fwd_pos_q != n_q);
-  assign fwd_at_last = (fwd_pos_q == (n_q - 1'b1));
-  assign fwd_last_held = hi_hold_i && fwd_at_last;
-  assign in_ready_o = active_q && !hi_cancel_i &&
-                      ((fwd_pro_q != '0) || (fwd_main && bank_free && !fwd_last_held));
-  assign accept = in_valid_i && in_ready_o;
-  assign main_accept = accept && (fwd_pro_q == '0);
-  assign fwd_win_end = (fwd_off_q == ((fwd_win_q == last_win_q) ? last_off_q : full_off));
-
-  // A bank is refilled while its previous window is still being read. The
-  // refill walks the addresses in the order the backward pass reads them and
-  // stays behind it, so only entries already read are overwritten.
-  assign bank_free = (fwd_win_q < (bwd_win_q + window_t'(2))) ||
-                     ((fwd_win_q == (bwd_win_q + window_t'(2))) &&
-                      (({1'b0, bwd_off_q} + {1'b0, fwd_off_q}) < {1'b0, full_off}));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_pro_q <= '0;
-      pro_pos_q <= '0;
-      fwd_pos_q <= '0;
-      fwd_win_q <= '0;
-      fwd_off_q <= '0;
-    end else if (hi_start_i) begin
-      fwd_pro_q <= hi_cfg_i.first ? hi_cfg_i.prologue : '0;
-      pro_pos_q <= pro_pos_d;
-      fwd_pos_q <= '0;
-      fwd_win_q <= '0;
-      fwd_off_q <= '0;
-    end else if (accept) begin
-      if (fwd_pro_q != '0) begin
-        fwd_pro_q <= fwd_pro_q - 1'b1;
-        pro_pos_q <= (pro_pos_q == (n_q - 1'b1)) ? '0 : pro_pos_q + 1'b1;
-      end else begin
-        fwd_pos_q <= fwd_pos_q + 1'b1;
-        if (fwd_win_end) begin
-          fwd_off_q <= '0;
-          fwd_win_q <= fwd_win_q + 1'b1;
-        end else begin
-          fwd_off_q <= fwd_off_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Prologue steps fill the head buffer as well as main-pass steps, so the
-  // backward acquisition can start before the main pass reaches Lp - 1. Both
-  // carry the same inputs for a position, so a rewrite does not change it.
-  assign head_pos = (fwd_pro_q != '0) ? pro_pos_q : fwd_pos_q;
-
-  // forward step pipeline
-  logic                           fa_valid_q;
-  logic                           fa_head_q;
-  logic                           fa_bank_q;
-  logic                           fa_win_end_q;
-  logic                           fa_last_q;
-  offset_t                        fa_addr_q;
-  logic           [HeadWidth-1:0] fa_head_addr_q;
-  alc_step_in_t                   fa_step_q;
-  alc_step_meta_t                 fa_meta_q;
-  logic                           fb_valid_q;
-  logic                           fb_bank_q;
-  logic                           fb_win_end_q;
-  logic                           fb_last_q;
-  offset_t                        fb_addr_q;
-  alc_step_in_t                   fb_step_q;
-  alc_step_meta_t                 fb_meta_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fa_valid_q   <= 1'b0;
-      fa_head_q    <= 1'b0;
-      fa_win_end_q <= 1'b0;
-      fa_last_q    <= 1'b0;
-      fb_valid_q   <= 1'b0;
-      fb_win_end_q <= 1'b0;
-      fb_last_q    <= 1'b0;
-    end else begin
-      fa_valid_q   <= main_accept;
-      fa_head_q    <= accept && (head_pos < ALC_COUNT_W'(ALC_MAX_PROLOGUE));
-      fa_win_end_q <= main_accept && fwd_win_end;
-      fa_last_q    <= main_accept && fwd_at_last;
-      fb_valid_q   <= fa_valid_q;
-      fb_win_end_q <= fa_win_end_q;
-      fb_last_q    <= fa_last_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fa_bank_q      <= fwd_win_q[0];
-    fa_addr_q      <= fwd_win_q[1] ? (fwd_off_q ^ full_off) : fwd_off_q;
-    fa_head_addr_q <= HeadWidth'(head_pos);
-    fa_step_q      <= in_step_i;
-    fa_meta_q      <= in_meta_i;
-    fb_bank_q      <= fa_bank_q;
-    fb_addr_q      <= fa_addr_q;
-    fb_step_q      <= fa_step_q;
-    fb_meta_q      <= fa_meta_q;
-  end
-
-  // windows written so far
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_done_win_q <= '0;
-    end else if (hi_start_i) begin
-      fwd_done_win_q <= '0;
-    end else if (fb_win_end_q) begin
-      fwd_done_win_q <= fwd_done_win_q + 1'b1;
-    end
-  end
-
-  // ==========================================================================
-  // Carry registers
-  // ==========================================================================
-
-  alc_metrics_t alpha_carry_q[2];
-  alc_metrics_t beta_start_q;
-  alc_metrics_t fwd_metrics;
-  alc_metrics_t fwd_result;
-  alc_metrics_t bwd_metrics;
-  alc_metrics_t bwd_result;
-  logic         bnd_we;
-  bound_index_t b3_win_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alpha_carry_q[0] <= '0;
-      alpha_carry_q[1] <= '0;
-    end else if (fb_last_q && !flushing) begin
-      alpha_carry_q[dec2_q] <= fwd_result;
-    end
-  end
-
-  // ==========================================================================
-  // Forward recursion
-  // ==========================================================================
-
-  logic fwd_apply;
-
-  alc_acs #(
-    .BACKWARD(1'b0)
-  ) u_fwd (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .trellis_i     (trellis_q),
-    .step_valid_i  (accept),
-    .step_i        (in_step_i),
-    .load_i        (hi_start_i),
-    .load_metrics_i(hi_cfg_i.first ? '0 : alpha_carry_q[hi_cfg_i.dec2]),
-    .apply_o       (fwd_apply),
-    .metrics_o     (fwd_metrics),
-    .result_o      (fwd_result),
-    // only the backward recursion shares its branch terms
-    // verilator lint_off PINCONNECTEMPTY
-    .prior_o       (),
-    .par_o         ()
-    // verilator lint_on PINCONNECTEMPTY
+  alc_siso_fwd u_fwd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .trellis_i  (trellis_q),
+    .hi_start_i (hi_start_i),
+    .hi_cfg_i   (hi_cfg_i),
+    .hi_hold_i  (hi_hold_i),
+    .hi_cancel_i(hi_cancel_i),
+    .active_i   (active_q),
+    .flushing_i (flushing),
+    .dec2_i     (dec2_q),
+    .n_i        (n_q),
+    .last_win_i (last_win_q),
+    .last_off_i (last_off_q),
+    .full_off_i (full_off),
+    .bwd_win_i  (bwd_win_q),
+    .bwd_off_i  (bwd_off_q),
+    .in_valid_i (in_valid_i),
+    .in_ready_o (in_ready_o),
+    .in_step_i  (in_step_i),
+    .in_meta_i  (in_meta_i),
+    .head_we_o  (head_we),
+    .head_addr_o(head_addr),
+    .head_step_o(head_step),
+    .wr_valid_o (wr_valid),
+    .wr_bank_o  (wr_bank),
+    .wr_addr_o  (wr_addr),
+    .wr_alpha_o (wr_alpha),
+    .wr_step_o  (wr_step),
+    .wr_meta_o  (wr_meta),
+    .done_win_o (fwd_done_win)
   );
 
   // ==========================================================================
@@ -329,10 +174,10 @@ module alc_siso
 
   // Every second window of a bank is stored in reverse address order.
   assign bwd_addr   = bwd_win_q[1] ? (bwd_off_q ^ full_off) : bwd_off_q;
-  assign bank_wdata = '{alpha: fwd_metrics, step: fb_step_q, meta: fb_meta_q};
+  assign bank_wdata = '{alpha: wr_alpha, step: wr_step, meta: wr_meta};
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_we[b] = fb_valid_q && !flushing && (fb_bank_q == 1'(b));
+    assign bank_we[b] = wr_valid && !flushing && (wr_bank == 1'(b));
     assign bank_re[b] = bwd_issue && (bwd_win_q[0] == 1'(b));
 
     alc_ram_1r1w #(
@@ -345,196 +190,67 @@ module alc_siso
       .raddr_i(bwd_addr),
       .rdata_o(bank_rdata[b]),
       .we_i   (bank_we[b]),
-      .waddr_i(fb_addr_q),
+      .waddr_i(wr_addr),
       .wdata_i(bank_wdata)
     );
   end
 
   // ==========================================================================
-  // Head buffer and backward acquisition
+  // Backward prologue
   // ==========================================================================
 
-  logic         [ALC_MAX_PROLOGUE-1:0] head_stored_q;
-  logic                                acq_run_q;
-  logic                                acq_done_q;
-  logic         [                 6:0] acq_left_q;
-  logic         [       HeadWidth-1:0] acq_pos_q;
-  logic                                acq_issue;
-  logic         [                 2:0] acq_valid_q;
-  logic         [                 2:0] acq_last_q;
-  alc_step_in_t                        head_rdata;
-  alc_metrics_t                        acq_metrics;
-  logic                                acq_apply;
+  logic         acq_done;
+  alc_metrics_t acq_metrics;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_stored_q <= '0;
-    end else if (hi_start_i) begin
-      head_stored_q <= '0;
-    end else if (fa_head_q) begin
-      head_stored_q[fa_head_addr_q] <= 1'b1;
-    end
-  end
-
-  alc_ram_1r1w #(
-    .DEPTH(ALC_MAX_PROLOGUE),
-    .WIDTH($bits(alc_step_in_t))
-  ) u_head (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (acq_issue),
-    .raddr_i(acq_pos_q),
-    .rdata_o(head_rdata),
-    .we_i   (fa_head_q),
-    .waddr_i(fa_head_addr_q),
-    .wdata_i(fa_step_q)
-  );
-
-  // each position is read once a prologue or main-pass step has stored it
-  assign acq_issue = acq_run_q && (acq_left_q != '0) && head_stored_q[acq_pos_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_run_q   <= 1'b0;
-      acq_done_q  <= 1'b0;
-      acq_left_q  <= '0;
-      acq_pos_q   <= '0;
-      acq_valid_q <= '0;
-      acq_last_q  <= '0;
-    end else begin
-      acq_valid_q <= {acq_valid_q[1:0], acq_issue};
-      acq_last_q  <= {acq_last_q[1:0], acq_issue && (acq_left_q == 7'd1)};
-      if (hi_cancel_i) begin
-        acq_run_q <= 1'b0;
-      end else if (hi_start_i) begin
-        acq_run_q  <= acq_needed;
-        acq_done_q <= !acq_needed;
-        acq_left_q <= hi_cfg_i.prologue;
-        acq_pos_q  <= acq_pos_d;
-      end else begin
-        if (acq_issue) begin
-          acq_left_q <= acq_left_q - 1'b1;
-          acq_pos_q  <= (acq_pos_q == '0) ? HeadWidth'(n_q - 1'b1) : acq_pos_q - 1'b1;
-        end
-        if (acq_last_q[2]) begin
-          acq_run_q  <= 1'b0;
-          acq_done_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  alc_acs #(
-    .BACKWARD(1'b1)
-  ) u_acq (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .trellis_i     (trellis_q),
-    .step_valid_i  (acq_valid_q[0]),
-    .step_i        (head_rdata),
-    .load_i        (hi_start_i),
-    .load_metrics_i('0),
-    .apply_o       (acq_apply),
-    .metrics_o     (acq_metrics),
-    // the finished vector is read from metrics_o
-    // verilator lint_off PINCONNECTEMPTY
-    .result_o      (),
-    .prior_o       (),
-    .par_o         ()
-    // verilator lint_on PINCONNECTEMPTY
+  alc_siso_acq u_acq (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .trellis_i  (trellis_q),
+    .hi_start_i (hi_start_i),
+    .hi_cfg_i   (hi_cfg_i),
+    .hi_cancel_i(hi_cancel_i),
+    .n_i        (n_q),
+    .head_we_i  (head_we),
+    .head_addr_i(head_addr),
+    .head_step_i(head_step),
+    .done_o     (acq_done),
+    .metrics_o  (acq_metrics)
   );
 
   // ==========================================================================
-  // Boundary RAM and start prefetch
+  // Boundary RAM
   // ==========================================================================
 
-  logic                                  bnd_req;
-  logic         [$clog2(BoundDepth)-1:0] bnd_addr;
-  alc_metrics_t                          bnd_rdata;
-  window_t                               pf_win_q;
-  logic                                  pf_issue;
-  logic                                  pf_pend_q;
-  logic                                  pf_take;
-  logic                                  bstart_valid_q;
-  alc_metrics_t                          bstart_q;
-  logic                                  carry_rd_q;
-  logic                                  carry_pend_q;
+  logic         bnd_we;
+  bound_index_t b3_win_q;
+  alc_metrics_t bwd_metrics;
+  alc_metrics_t bwd_result;
+  logic         pf_take;
+  logic         bstart_valid;
+  alc_metrics_t bstart;
+  window_t      bstart_win;
+  alc_metrics_t beta_start;
+  logic         carry_busy;
 
-  // The beta carry of a decoder is the boundary word of its window 0, so it
-  // is read back once at the start. It is copied because window 0 rewrites
-  // the word before the last window of the same half-iteration reads it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_rd_q   <= 1'b0;
-      carry_pend_q <= 1'b0;
-    end else begin
-      carry_rd_q   <= hi_start_i && !hi_cfg_i.first;
-      carry_pend_q <= carry_rd_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (carry_pend_q) begin
-      beta_start_q <= bnd_rdata;
-    end
-  end
-
-  // Writes come from the backward pipeline and cannot wait, so a prefetch
-  // that meets one retries in the next cycle.
-  assign pf_issue = active_q && !first_q && !bstart_valid_q && !pf_pend_q &&
-                    (pf_win_q < last_win_q) && !bnd_we && !carry_rd_q;
-  assign bnd_req = bnd_we || pf_issue || carry_rd_q;
-
-  always_comb begin
-    if (bnd_we) begin
-      bnd_addr = {dec2_q, b3_win_q};
-    end else if (carry_rd_q) begin
-      bnd_addr = {dec2_q, {(WindowWidth - 1) {1'b0}}};
-    end else begin
-      bnd_addr = {dec2_q, pf_win_q[WindowWidth-2:0] + 1'b1};
-    end
-  end
-
-  alc_ram_1rw #(
-    .DEPTH(BoundDepth),
-    .WIDTH($bits(alc_metrics_t))
-  ) u_bound (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (bnd_req),
-    .we_i   (bnd_we),
-    .addr_i (bnd_addr),
-    .wdata_i(bwd_result),
-    .rdata_o(bnd_rdata)
+  alc_siso_bound u_bound (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hi_start_i   (hi_start_i),
+    .hi_first_i   (hi_cfg_i.first),
+    .active_i     (active_q),
+    .first_i      (first_q),
+    .dec2_i       (dec2_q),
+    .last_win_i   (last_win_q),
+    .wr_i         (bnd_we),
+    .wr_win_i     (b3_win_q),
+    .wr_metrics_i (bwd_result),
+    .take_i       (pf_take),
+    .start_valid_o(bstart_valid),
+    .start_o      (bstart),
+    .start_win_o  (bstart_win),
+    .carry_o      (beta_start),
+    .carry_busy_o (carry_busy)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_win_q       <= '0;
-      pf_pend_q      <= 1'b0;
-      bstart_valid_q <= 1'b0;
-    end else if (hi_start_i) begin
-      pf_win_q       <= '0;
-      pf_pend_q      <= 1'b0;
-      bstart_valid_q <= 1'b0;
-    end else begin
-      pf_pend_q <= pf_issue;
-      if (pf_pend_q) begin
-        bstart_valid_q <= 1'b1;
-      end else if (pf_take) begin
-        bstart_valid_q <= 1'b0;
-      end
-      if (pf_take) begin
-        pf_win_q <= pf_win_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pf_pend_q) begin
-      bstart_q <= bnd_rdata;
-    end
-  end
 
   // ==========================================================================
   // Backward pass
@@ -554,10 +270,10 @@ module alc_siso
 
   assign bwd_last = (bwd_win_q == last_win_q);
   assign bwd_start_ok = !bwd_fresh_q ||
-                        (bwd_last ? (!first_q || acq_done_q) : (first_q || bstart_valid_q));
+                        (bwd_last ? (!first_q || acq_done) : (first_q || bstart_valid));
   assign credit_ok = (inflight_q + CreditWidth'(fifo_count)) < CreditWidth'(FifoDepth);
   assign bwd_issue = active_q && !hi_hold_i && !hi_cancel_i && (bwd_win_q <= last_win_q) &&
-                     (bwd_win_q < fwd_done_win_q) && credit_ok && bwd_start_ok;
+                     (bwd_win_q < fwd_done_win) && credit_ok && bwd_start_ok;
   assign pf_take = bwd_issue && bwd_fresh_q && !bwd_last && !first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,9 +301,9 @@ module alc_siso
   always_ff @(posedge clk_i) begin
     if (bwd_issue && bwd_fresh_q) begin
       if (bwd_last) begin
-        bload_q <= first_q ? acq_metrics : beta_start_q;
+        bload_q <= first_q ? acq_metrics : beta_start;
       end else begin
-        bload_q <= first_q ? '0 : bstart_q;
+        bload_q <= first_q ? '0 : bstart;
       end
     end
   end
@@ -795,13 +511,13 @@ module alc_siso
           unread_q[b][bwd_addr] <= 1'b0;
         end
         if (bank_we[b]) begin
-          unread_q[b][fb_addr_q] <= 1'b1;
+          unread_q[b][wr_addr] <= 1'b1;
         end
       end
     end
   end
 
-  assign overwrite  = fb_valid_q && unread_q[fb_bank_q][fb_addr_q];
+  assign overwrite  = wr_valid && unread_q[wr_bank][wr_addr];
   assign read_empty = bwd_issue && !unread_q[bwd_win_q[0]][bwd_addr];
 
   `ALC_ASSERT(a_siso_bank_overwrite, !overwrite)
@@ -815,20 +531,15 @@ module alc_siso
                    flushing || (out_valid_o && $stable(out_o)))
   `ALC_ASSERT_IMPLY(a_siso_start_idle, hi_start_i, !active_q && !flush_q)
   `ALC_ASSERT(a_siso_start_cancel, !(hi_start_i && hi_cancel_i))
-  `ALC_ASSERT_IMPLY(a_siso_hold_issue, hi_hold_i, !bwd_issue && !(main_accept && fwd_at_last))
-  `ALC_ASSERT_IMPLY(a_siso_flush_quiet, flush_q, !out_valid_o && !bwd_issue && !accept)
+  `ALC_ASSERT_IMPLY(a_siso_hold_issue, hi_hold_i, !bwd_issue)
+  `ALC_ASSERT_IMPLY(a_siso_flush_quiet, flush_q, !out_valid_o && !bwd_issue)
   `ALC_ASSERT_IMPLY(a_siso_out_active, out_fire, active_q)
   `ALC_ASSERT_IMPLY(a_siso_fifo_room, ext_valid, fifo_ready)
-  `ALC_ASSERT_IMPLY(a_siso_fwd_apply, fb_valid_q, fwd_apply)
-  `ALC_ASSERT_IMPLY(a_siso_acq_apply, acq_valid_q[2], acq_apply)
   `ALC_ASSERT_IMPLY(a_siso_bwd_apply, b3_valid_q, bwd_apply)
-  `ALC_ASSERT_IMPLY(a_siso_prefetch_take, pf_take, bstart_valid_q && (pf_win_q == bwd_win_q))
+  `ALC_ASSERT_IMPLY(a_siso_prefetch_win, pf_take, bstart_win == bwd_win_q)
   `ALC_ASSERT_IMPLY(a_siso_load_gap, b1_fresh_q, !(bwd_issue && bwd_fresh_q))
-  `ALC_ASSERT_IMPLY(a_siso_acq_head, acq_issue, ALC_COUNT_W'(acq_pos_q) < n_q)
-  `ALC_ASSERT_IMPLY(a_siso_carry_port, carry_rd_q, !bnd_we)
   `ALC_ASSERT_IMPLY(a_siso_carry_ready, bwd_issue && bwd_fresh_q && bwd_last && !first_q,
-                    !carry_rd_q && !carry_pend_q)
-  `ALC_ASSERT_KNOWN(a_siso_ready_known, in_ready_o)
+                    !carry_busy)
   `ALC_ASSERT_KNOWN(a_siso_out_valid_known, out_valid_o)
 
 endmodule

@@ -56,21 +56,13 @@ set_input_delay  -min $input_min  -clock clk_in  $data_inputs
 set_output_delay -max $output_max -clock clk_out [all_outputs]
 set_output_delay -min $output_min -clock clk_out [all_outputs]
 
-# alc_siso block only: the step and its meta come from the fetch queue of
-# alc_core, three flops deep, through its read select and nothing else.
-# The forward recursion takes the step without a register, so the general
-# interconnect budget does not apply.
-set step_input_max 200
-set step_inputs [get_ports -quiet {in_step_i* in_meta_i*}]
-if {[llength $step_inputs] > 0} {
-  set_input_delay -max $step_input_max -clock clk_in $step_inputs
-}
-
-# alc_siso block only: the step handshake ends a few gates into alc_core.
-# The ready only pops that fetch queue, and the output valid loads the
-# write-back register and its enables. Both depend on hi_hold_i or
-# hi_cancel_i without a register, so without this the feedthrough would be
-# charged two interconnect budgets and the latency spread.
+# alc_siso block only: in_ready_o follows hi_hold_i and hi_cancel_i, and
+# out_valid_o follows hi_cancel_i, without a register, because a cancel or
+# hold must stop the step handshakes in the cycle it is asserted. Both
+# inputs are formed in alc_core_ctrl from its CRC and abort state, and on the
+# far side the ready only pops the fetch queue of alc_core and the valid
+# loads its write-back register, a few gates deep. The general budget would charge the
+# feedthrough two interconnect budgets, so these outputs get their own.
 set handshake_output_max 300
 set handshake_outputs [get_ports -quiet {in_ready_o out_valid_o}]
 if {[llength $handshake_outputs] > 0} {

@@ -13,7 +13,8 @@ test-core:
 	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
 	rtl="rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
 	  rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv \
-	  rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso.sv rtl/alc_core.sv"; \
+	  rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
+	  rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv"; \
 	tb="dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv"; \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \

@@ -35,7 +35,8 @@ $(COV_DIR)/core/tb_core: $(wildcard rtl/*.sv rtl/*.svh dv/core/* dv/model/*) $(C
 	  -Irtl --top-module tb_core -GMAX_COUPLES=512 -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 	  --Mdir $(@D) -o tb_core rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv \
 	  rtl/alc_ram_1r1w.sv rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv \
-	  rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso.sv rtl/alc_core.sv \
+	  rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
+	  rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv \
 	  dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv $(COV_SV) \
 	  dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }

@@ -16,6 +16,7 @@ seed=alc-mutants
 
 declare -A target=(
   [alc_acs.sv]=test-siso [alc_ext.sv]=test-siso [alc_siso.sv]=test-siso
+  [alc_siso_fwd.sv]=test-siso [alc_siso_acq.sv]=test-siso [alc_siso_bound.sv]=test-siso
   [alc_core.sv]=test-core [alc_core_ctrl.sv]=test-core
   [alc_core_fetch.sv]=test-core [alc_perm.sv]=test-core
   [alc_dma.sv]=test-dma [alc_dma_rd.sv]=test-dma [alc_dma_wr.sv]=test-dma

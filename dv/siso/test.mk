@@ -10,7 +10,8 @@ test-siso:
 	  --top-module tb_siso -Mdir build/siso/obj -o tb_siso \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
 	  rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
-	  rtl/alc_fifo.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso.sv \
+	  rtl/alc_fifo.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
+	  rtl/alc_siso_bound.sv rtl/alc_siso.sv \
 	  dv/model/alc_dpi_pkg.sv dv/siso/tb_siso_ref_pkg.sv dv/siso/tb_siso_bench.sv \
 	  dv/siso/tb_siso_random.sv dv/siso/tb_siso_model.sv dv/siso/tb_siso.sv \
 	  dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c

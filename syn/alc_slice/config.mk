@@ -46,7 +46,8 @@ $(ALC_SISO_DIR)/alc_siso_WC.lib $(ALC_SISO_DIR)/alc_siso_BC.lib: $(ALC_SISO_DIR)
 # frontend black-boxes that module and hands the instance its local
 # parameters and generate variables, which the model lacks, so synthesis
 # stops at the hierarchy check.
-override export VERILOG_FILES := $(filter-out $(addprefix $(ALC_HOME)/rtl/,alc_siso.sv alc_acs.sv alc_ext.sv),$(VERILOG_FILES))
+ALC_SISO_ONLY = alc_siso.sv alc_siso_fwd.sv alc_siso_acq.sv alc_siso_bound.sv alc_acs.sv alc_ext.sv
+override export VERILOG_FILES := $(filter-out $(addprefix $(ALC_HOME)/rtl/,$(ALC_SISO_ONLY)),$(VERILOG_FILES))
 endif
 
 # ----------------------------------------------------------------------------
