@@ -188,6 +188,12 @@ pnr:
 pnr-check:
 	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME) $(PNR_SLICE_NICKNAME) alc_layout
 
+# The first level alone, since each level takes most of a working day.
+.PHONY: pnr-siso
+pnr-siso:
+	$(call pnr_block,alc_siso,$(SYN_SISO_CFG),$(PNR_SISO_NICKNAME))
+	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME)
+
 # Floorplan of the slice block over a finished alc_siso, to try its size
 # and macro placement.
 pnr-slice-floorplan:
