@@ -11,10 +11,6 @@ SLICE = "alc_slice"
 SHARED_UNITS = ("alc_csr", "alc_jobq", "alc_dma")
 MACRO_PATTERN = re.compile(r"^fake(ram|regfile)")
 
-# Budgets at two cores and 512 couples, in cells
-SLICE_BUDGET = 60000
-SHARED_BUDGET = 25000
-
 HEADER_LINE = re.compile(r"^\s+(\+-+|\|).*$")
 COUNT_LINE = re.compile(r"^\s+(\d+|-)\s+(\S+)\s+(wires|wire bits|public wires|public wire bits|"
                         r"ports|port bits|memories|memory bits|processes|cells|submodules)$")
@@ -244,11 +240,6 @@ def check_total(design, top, hierarchy_total, path):
     return counted
 
 
-def budget_line(out, name, value, budget):
-    verdict = "within budget" if value <= budget else "over budget"
-    print(f"{name:<28} {value:>10,} {budget:>10,}  {verdict}", file=out)
-
-
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
@@ -257,7 +248,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("stat", help="synth_stat.txt of the design")
     parser.add_argument("--slice-stat", help="synth_stat.txt of alc_slice synthesized as its own top")
-    parser.add_argument("--budget", action="store_true", help="compare with the two-core budgets")
     args = parser.parse_args()
 
     out = sys.stdout
@@ -331,27 +321,10 @@ def main():
         print(f"{'shared total':<28} {shared:>10,}", file=out)
         rule(out)
 
-        if args.budget:
-            print("", file=out)
-            print("budgets", file=out)
-            rule(out)
-            print(f"{'item':<28} {'cells':>10} {'budget':>10}", file=out)
-            rule(out)
-            for module, count, cells, _ in slices:
-                budget_line(out, module.split("$")[-1].split(".", 1)[-1], cells, SLICE_BUDGET)
-            budget_line(out, "shared units", shared, SHARED_BUDGET)
-            rule(out)
-
         unit_table(out, design, top, f"units of {top}")
         if slice_design is not None:
             unit_table(out, slice_design, SLICE, f"units of {SLICE}, one instance")
     else:
-        if args.budget:
-            print("", file=out)
-            print("budget", file=out)
-            rule(out)
-            budget_line(out, SLICE, total, SLICE_BUDGET)
-            rule(out)
         unit_table(out, design, top, f"units of {top}")
     return 0
 
