@@ -8,8 +8,10 @@ Allalin-CTC unit interfaces
 alc_top instances one alc_csr, one alc_jobq, one alc_dma and NUM_CORES
 alc_slice wrappers. Each alc_slice contains alc_derm, alc_core, alc_enc_acc,
 alc_enc and alc_out. alc_core contains alc_siso and one alc_perm. alc_siso
-contains three alc_acs (forward, acquisition, backward) and alc_ext. alc_enc
-contains its own alc_perm.
+contains the forward pass (alc_siso_fwd), the backward prologue
+(alc_siso_acq), the boundary RAM (alc_siso_bound), the backward recursion
+and alc_ext. Each of the three children holds one alc_acs. alc_enc contains
+its own alc_perm.
 
 .. code-block:: text
 
@@ -22,8 +24,13 @@ contains its own alc_perm.
        |-- alc_derm ------- LLR fetch and unpack into the LOADING half
        |-- alc_core ------- halves, input, extrinsic and decision RAMs
        |   |-- alc_perm
-       |   `-- alc_siso --- window schedule, window, boundary and head RAMs
-       |       |-- alc_acs x 3
+       |   `-- alc_siso --- window schedule, window RAMs, backward pass
+       |       |-- alc_siso_fwd --- forward pass and window writes
+       |       |   `-- alc_acs
+       |       |-- alc_siso_acq --- head RAM and backward prologue
+       |       |   `-- alc_acs
+       |       |-- alc_siso_bound - boundary RAM, start prefetch, carry
+       |       |-- alc_acs
        |       `-- alc_ext
        |-- alc_enc_acc ---- pass 1 accumulators fed by decision writes
        |-- alc_enc -------- pass 2, punctured or mother-rate bits, errors
@@ -435,6 +442,15 @@ fill, and it starts as soon as either has delivered position
 
 The output FIFO holds 11 results, which covers the credit loop from the
 backward issue to the FIFO read when out_ready_i stays high.
+
+alc_siso is laid out as a block, so its ports are timed at its boundary.
+in_step_i and in_meta_i are registered before the forward recursion takes
+them. hi_cfg_i passes through the set-up arithmetic (12-bit subtractions
+and comparisons) before its registers.
+in_ready_o follows hi_hold_i and hi_cancel_i, and out_valid_o follows
+hi_cancel_i, without a register, because a hold or cancel must stop the
+step handshakes in the cycle it is asserted. These two outputs have their
+own output delay in the constraints.
 
 With inputs and outputs never stalled, a half-iteration takes at most
 ``N + W + 24`` cycles from hi_start_o to hi_end_o of alc_core, and the first
