@@ -11,7 +11,8 @@ module alc_dma
   parameter int unsigned ADDR_WIDTH   = 40,
   parameter int unsigned MAX_READS    = ALC_MAX_RD_OUT,
   parameter int unsigned MAX_WRITES   = ALC_MAX_WR_OUT,
-  parameter int unsigned CLIENT_SLOTS = 16
+  parameter int unsigned CLIENT_SLOTS = 16,
+  parameter int unsigned HOLD_BURSTS  = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -74,7 +75,8 @@ module alc_dma
     .NUM_CLIENTS (NUM_CLIENTS),
     .ADDR_WIDTH  (ADDR_WIDTH),
     .MAX_READS   (MAX_READS),
-    .CLIENT_SLOTS(CLIENT_SLOTS)
+    .CLIENT_SLOTS(CLIENT_SLOTS),
+    .HOLD_BURSTS (HOLD_BURSTS)
   ) u_rd (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -11,6 +11,7 @@ module alc_dma_rd
   parameter  int unsigned ADDR_WIDTH   = 40,
   parameter  int unsigned MAX_READS    = ALC_MAX_RD_OUT,
   parameter  int unsigned CLIENT_SLOTS = 16,
+  parameter  int unsigned HOLD_BURSTS  = 4,
   localparam int unsigned ClientWidth  = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1
 ) (
   input logic clk_i,
@@ -44,8 +45,8 @@ module alc_dma_rd
   // Sizes
   // ==========================================================================
 
-  // A stalled client keeps at most CLIENT_SLOTS slots, so the others still
-  // have MAX_READS slots and the full AXI read limit.
+  // A client holds data back only with HOLD_BURSTS bursts or fewer, so
+  // CLIENT_SLOTS / HOLD_BURSTS such clients still leave MAX_READS slots.
   localparam int unsigned NumSlots = MAX_READS + CLIENT_SLOTS;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned BeatWidth = ALC_LEN_W;
@@ -544,6 +545,10 @@ module alc_dma_rd
     $error("CLIENT_SLOTS must be a power of two from 2 to MAX_READS (%0d)", MAX_READS);
   end
 
+  if (HOLD_BURSTS < 1) begin : g_bad_hold_bursts
+    $error("HOLD_BURSTS must be at least 1");
+  end
+
   `ALC_ASSERT_HANDSHAKE(a_ar_hold, m_axi_arvalid_o, m_axi_arready_i, ar_head)
   `ALC_ASSERT_IMPLY(a_ar_4kb, m_axi_arvalid_o,
                     {1'b0, m_axi_araddr_o[11:4]} + 9'(m_axi_arlen_o) < 9'd256)
@@ -586,6 +591,44 @@ module alc_dma_rd
   logic       [NumSlots-1:0][ClientWidth-1:0] slot_owner_q;
   queue_ptr_t [NumSlots-1:0]                  slot_seq_q;
 
+  // bursts at each client port, from request to last beat taken
+  localparam int unsigned HeldWidth = $clog2(CLIENT_SLOTS + 2);
+  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
+
+  typedef logic [HeldWidth-1:0] held_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  held_t  [NUM_CLIENTS-1:0] held_q;
+  held_t  [NUM_CLIENTS-1:0] queued;
+  held_t  [NUM_CLIENTS-1:0] held_in_queue;
+  count_t                   slots_busy;
+  count_t                   slots_queued;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        held_q[c] <= held_q[c] + held_t'(rd_req_valid_i[c] && rd_req_ready_o[c]) -
+                     held_t'(out_pop[c] && out_beat_q[c].last);
+      end
+    end
+  end
+
+  // A last beat waiting in its output register has already freed its slot.
+  always_comb begin
+    slots_busy   = '0;
+    slots_queued = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slots_busy = slots_busy + count_t'(slot_busy_q[s]);
+    end
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      queued[c]        = held_t'(alloc_ptr_q[c] - dlv_ptr_q[c]);
+      held_in_queue[c] = queued[c] + held_t'(out_valid_q[c] && out_beat_q[c].last);
+      slots_queued     = slots_queued + count_t'(queued[c]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       slot_owner_q[slot_free_idx] <= req_client;
@@ -600,6 +643,15 @@ module alc_dma_rd
     `ALC_ASSERT_IMPLY(a_fetch_order, fetch_take && fetch_grant[c],
                       slot_owner_q[head_entry[c].slot] == ClientWidth'(c) &&
                       slot_seq_q[head_entry[c].slot] == fetch_ptr_q[c])
+  end
+
+  // Every busy slot belongs to the bursts of one client port, so a client
+  // that keeps the hold rule never holds more than HOLD_BURSTS slots while
+  // it leaves a beat untaken.
+  `ALC_ASSERT(a_slots_queued, slots_busy == slots_queued)
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_hold_checks
+    `ALC_ASSERT(a_held_queue, held_q[c] == held_in_queue[c])
+    `ALC_ASSERT_IMPLY(a_hold_rule, rd_valid_o[c] && !rd_ready_i[c], int'(held_q[c]) <= HOLD_BURSTS)
   end
 `endif
 
