@@ -11,6 +11,7 @@ module alc_fv_dma_rd
   parameter  int unsigned NUM_CLIENTS  = 2,
   parameter  int unsigned MAX_READS    = ALC_MAX_RD_OUT,
   parameter  int unsigned CLIENT_SLOTS = 16,
+  parameter  int unsigned HOLD_BURSTS  = 4,
   parameter  int unsigned MAX_LEN      = ALC_MAX_BEATS - 1,
   localparam int unsigned AddrWidth    = 16,
   localparam int unsigned ClientWidth  = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1,
@@ -73,7 +74,8 @@ module alc_fv_dma_rd
     .NUM_CLIENTS (NUM_CLIENTS),
     .ADDR_WIDTH  (AddrWidth),
     .MAX_READS   (MAX_READS),
-    .CLIENT_SLOTS(CLIENT_SLOTS)
+    .CLIENT_SLOTS(CLIENT_SLOTS),
+    .HOLD_BURSTS (HOLD_BURSTS)
   ) u_dut (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -314,6 +316,14 @@ module alc_fv_dma_rd
     // verilator lint_off CMPCONST
     `ALC_ASSUME(m_fv_req_len, rd_req_valid_i[c], int'(rd_req_len_i[c]) <= MAX_LEN)
     // verilator lint_on CMPCONST
+  end
+
+  // A client leaves a beat untaken only with HOLD_BURSTS bursts or fewer
+  // open. At the proof sizes a port holds at most CLIENT_SLOTS + 1 bursts,
+  // below the default, so the proofs keep clients that hold every slot.
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_hold_env
+    `ALC_ASSUME(m_fv_hold_rule, rd_valid[c] && !rd_ready_i[c],
+                int'(ptr_t'(cl_wr_q[c] - cl_rd_q[c])) <= HOLD_BURSTS)
   end
 
   // The subordinate answers only IDs with an open burst, keeps the order of

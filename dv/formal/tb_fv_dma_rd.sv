@@ -8,6 +8,7 @@ module tb_fv_dma_rd;
 
   localparam int unsigned NumClients = 3;
   localparam int unsigned ClientSlots = 16;
+  localparam int unsigned HoldBursts = 4;
   localparam int unsigned AddrWidth = 16;
   localparam int unsigned TagWidth = 1 + $clog2(2 * ClientSlots) + ALC_LEN_W;
   localparam int unsigned Cycles = 40_000;
@@ -40,7 +41,8 @@ module tb_fv_dma_rd;
 
   alc_fv_dma_rd #(
     .NUM_CLIENTS (NumClients),
-    .CLIENT_SLOTS(ClientSlots)
+    .CLIENT_SLOTS(ClientSlots),
+    .HOLD_BURSTS (HoldBursts)
   ) u_harness (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -87,7 +89,8 @@ module tb_fv_dma_rd;
           req_len[c] = ALC_LEN_W'(255 - int'(line));
         end
       end
-      rd_ready[c] = ($urandom_range(3) != 0);
+      rd_ready[c] = ($urandom_range(3) != 0) ||
+                    (int'(u_harness.cl_wr_q[c] - u_harness.cl_rd_q[c]) > HoldBursts);
     end
     arready = ($urandom_range(3) != 0);
 
