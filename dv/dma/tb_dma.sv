@@ -418,24 +418,62 @@ module tb_dma;
     wait_done("write throughput");
   endtask
 
-  // One client stops taking data while the others read. Saturating traffic
-  // at a short latency shows that no beat of theirs waits behind the stalled
-  // client. At 200 cycles, a demand of 0.4 beats per clock must be carried in
-  // full by the slots left to them, and saturating traffic keeps at least
-  // half its rate because the stalled client holds no more than half the
-  // slots.
+  // Clients 0 to held - 1 each take HoldBursts full bursts and then stop
+  // taking data, the most the hold rule allows.
+  task automatic hold_clients(int unsigned held);
+    for (int c = 0; c < held; c++) begin
+      clients[c].stall       = 1'b1;
+      clients[c].full_bursts = 1'b1;
+      clients[c].rd_req_pct  = 100;
+      clients[c].add_work(HoldBursts, 0);
+    end
+  endtask
+
+  // wait until every beat of the held bursts has arrived
+  task automatic wait_held(int unsigned held);
+    longint first;
+    bit     arrived;
+    first = cycle;
+    do begin
+      @(posedge clk_i);
+      arrived = 1'b1;
+      for (int c = 0; c < held; c++) begin
+        if (mem.r_beats_id[c] != longint'(HoldBursts * ALC_MAX_BEATS)) arrived = 1'b0;
+      end
+      if (cycle - first > 20000) begin
+        tb_error("held bursts did not arrive within 20000 cycles");
+        finish();
+      end
+    end while (!arrived);
+    for (int c = 0; c < held; c++) begin
+      if (clients[c].rd_beats != 0 || clients[c].rd_issued != HoldBursts) begin
+        tb_error($sformatf("held client %0d issued %0d bursts and took %0d beats", c,
+                           clients[c].rd_issued, clients[c].rd_beats));
+      end
+    end
+  endtask
+
+  function automatic void release_clients(int unsigned held);
+    for (int c = 0; c < held; c++) clients[c].stall = 1'b0;
+  endfunction
+
+  // The other clients read while some clients hold data back. Each of those
+  // holds at most HoldBursts slots, so up to ClientSlots / HoldBursts of them
+  // leave the others every slot the AXI read limit needs, and the others
+  // must keep the rate they reach alone. Saturating traffic at a short
+  // latency shows that no beat of theirs waits behind a held one, and a
+  // demand of 0.4 beats per clock at 200 cycles must be carried in full.
   task automatic test_stall(int unsigned lat_min, int unsigned lat_max, int unsigned interval,
-                            real min_ratio);
-    longint held;
-    real    base_rate;
-    real    stall_rate;
+                            int unsigned held);
+    real base_rate;
+    real stall_rate;
     cfg = new();
     cfg.addr_width = ADDR_WIDTH;
     cfg.lat_min    = lat_min;
     cfg.lat_max    = lat_max;
     cfg.reorder    = 1'b1;
-    reset_and_start(11 + interval);
-    for (int c = 1; c < NUM_CLIENTS; c++) begin
+    reset_and_start(11 + interval + held);
+    for (int c = held; c < NUM_CLIENTS; c++) begin
       clients[c].full_bursts = 1'b1;
       clients[c].rd_req_pct  = 100;
       clients[c].rd_interval = interval;
@@ -443,32 +481,84 @@ module tb_dma;
       clients[c].add_work(100000, 0);
     end
 
-    // baseline with client 0 idle
+    // baseline with the held clients idle
     measure(BEATS_OTHERS, 1000, 4000, base_rate);
 
-    // client 0 fills its slots and holds rd_ready low
-    clients[0].stall       = 1'b1;
-    clients[0].full_bursts = 1'b1;
-    clients[0].rd_req_pct  = 100;
-    clients[0].add_work(12, 0);
-    wait_cycles(1000);
-    held = mem.r_beats_id[0];
-    if (clients[0].rd_beats != 0 || held == 0) begin
-      tb_error($sformatf("stalled client took %0d beats, %0d arrived", clients[0].rd_beats, held));
-    end
+    hold_clients(held);
+    wait_held(held);
     measure(BEATS_OTHERS, 0, 4000, stall_rate);
 
-    $display("latency %0d..%0d: other clients %0.3f beats per clock alone, %0.3f stalled", lat_min,
-             lat_max, base_rate, stall_rate);
-    $display("  stalled client holds %0d beats", held);
-    if (stall_rate < min_ratio * base_rate) begin
-      tb_error($sformatf("stalled client slowed the others below %0.2f of their rate", min_ratio));
+    $display("latency %0d..%0d: other clients %0.3f beats per clock alone, %0.3f beside %0d held",
+             lat_min, lat_max, base_rate, stall_rate, held);
+    if (stall_rate < 0.95 * base_rate) begin
+      tb_error($sformatf("%0d held clients slowed the others to %0.3f of their rate", held,
+                         stall_rate / base_rate));
     end
 
     // release and drain
-    clients[0].stall = 1'b0;
-    stop_clients(1);
+    release_clients(held);
+    stop_clients(held);
     wait_done("stall");
+  endtask
+
+  // The clients that hold data back leave one client alone the full AXI
+  // read limit at 200 cycles, so it must still take a beat on every clock,
+  // and all the others together must reach the port rate of the throughput
+  // test.
+  task automatic test_hold(int unsigned held);
+    real    rate;
+    longint first_beats;
+    longint first_cycle;
+    cfg = new();
+    cfg.addr_width = ADDR_WIDTH;
+    cfg.lat_min    = 200;
+    cfg.lat_max    = 200;
+    cfg.reorder    = 1'b0;
+    reset_and_start(17 + held);
+    hold_clients(held);
+    wait_held(held);
+
+    clients[held].full_bursts = 1'b1;
+    clients[held].rd_req_pct  = 100;
+    clients[held].add_work(2000, 0);
+    wait_cycles(1000);
+    first_beats = clients[held].rd_beats;
+    first_cycle = cycle;
+    wait_cycles(20000);
+    rate = real'(clients[held].rd_beats - first_beats) / real'(cycle - first_cycle);
+    $display("read throughput of one client beside %0d held: %0.3f beats per clock", held, rate);
+    $display("  %0d reads outstanding at most", mem.rd_outstanding_max);
+    if (rate < 1.0) begin
+      tb_error($sformatf("one client beside %0d held took %0.3f beats per clock, below 1.0", held,
+                         rate));
+    end
+    if (mem.rd_outstanding_max != ALC_MAX_RD_OUT) begin
+      tb_error($sformatf(
+               "%0d reads outstanding at most, expected %0d", mem.rd_outstanding_max, ALC_MAX_RD_OUT
+               ));
+    end
+    clients[held].stop();
+
+    for (int c = held; c < NUM_CLIENTS; c++) begin
+      clients[c].full_bursts = 1'b1;
+      clients[c].rd_req_pct  = 100;
+      clients[c].add_work(2000, 0);
+    end
+    measure(BEATS_OTHERS, 1000, 4000, rate);
+    $display("read throughput of the other clients beside %0d held: %0.3f beats per clock", held,
+             rate);
+    if (rate < 0.95) begin
+      tb_error($sformatf("other clients beside %0d held read %0.3f beats per clock, below 0.95",
+                         held, rate));
+    end
+    stop_clients(held);
+
+    // the held clients take their data once they are released
+    release_clients(held);
+    wait_done("hold");
+    for (int c = 0; c < held; c++) begin
+      if (clients[c].rd_done != HoldBursts) tb_error($sformatf("held client %0d unfinished", c));
+    end
   endtask
 
   // Client 0 is granted bursts but offers each first beat only 3000 cycles
@@ -524,9 +614,14 @@ module tb_dma;
       "throughput": test_throughput();
       "late_write": test_late_write();
       "stall": begin
-        test_stall(20, 60, 0, 0.95);
-        test_stall(200, 200, 40 * (NUM_CLIENTS - 1), 0.95);
-        test_stall(200, 200, 0, 0.5);
+        test_stall(20, 60, 0, 1);
+        test_stall(20, 60, 0, 2);
+        test_stall(200, 200, 40 * (NUM_CLIENTS - 1), 2);
+        test_stall(200, 200, 0, 2);
+      end
+      "hold": begin
+        test_hold(2);
+        test_hold(ClientSlots / HoldBursts);
       end
       default:      tb_error($sformatf("unknown test %s", test_name));
     endcase

@@ -12,6 +12,11 @@ package tb_dma_pkg;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
 
+  // Bursts a read client may have in flight while it leaves a beat untaken,
+  // and the reorder slots beside the AXI read limit (unit interfaces, 2).
+  localparam int unsigned HoldBursts  = 4;
+  localparam int unsigned ClientSlots = 16;
+
   // ==========================================================================
   // Error reporting
   // ==========================================================================
@@ -708,7 +713,8 @@ package tb_dma_pkg;
         wr_req_valid = 1'b1;
         wr_req       = random_req();
       end
-      rd_ready = !stall && rng.chance(rd_ready_pct);
+      // a beat may be left untaken only within the hold rule
+      rd_ready = (!stall && rng.chance(rd_ready_pct)) || rd_expect.size() > HoldBursts;
     endfunction
   endclass
 

@@ -17,7 +17,7 @@ test-dma:
 	fail=0; \
 	for n in 5 17; do \
 	  for args in "+TEST=random +SEED=1" "+TEST=random +SEED=2" "+TEST=random +SEED=3" \
-	              "+TEST=throughput" "+TEST=stall" "+TEST=late_write"; do \
+	              "+TEST=throughput" "+TEST=stall" "+TEST=hold" "+TEST=late_write"; do \
 	    log=$$out/n$$n.$$(echo $$args | sed 's/+TEST=//; s/ +SEED=/_/').log; \
 	    if $$out/n$$n/tb_dma $$args > $$log 2>&1 && grep -q '^PASS' $$log; then \
 	      grep -E '^(PASS|read throughput|write throughput|latency|random seed)' $$log; \
