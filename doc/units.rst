@@ -69,14 +69,58 @@ Beats return to a client in its own request order. A single client that
 keeps rd_ready_o high receives one beat per clock. The fetch arbiter sees
 rd_ready_o one cycle late, so a client that left a beat untaken in the
 previous cycle is served only while no other client has beats waiting.
-Each client may have at most 16 read bursts in flight (parameter
-CLIENT_SLOTS of alc_dma). The
-reorder buffer holds MAX_READS + CLIENT_SLOTS bursts (32), so one client that
-holds rd_ready_o low holds at most half of it and the other clients keep all
-16 outstanding reads. Two or more stalled clients can hold every slot and
-stall the other clients until one of them takes data again. The block's own
-clients never do so, because alc_derm and alc_jobq each keep at most four
-bursts in flight and take their data as it arrives.
+
+A read burst is in flight at a client port from the cycle its request is
+accepted until its last beat is taken. Every client must keep the two
+limits below, which are parameters of alc_dma.
+
+.. list-table:: Read bursts a client may have in flight
+   :header-rows: 1
+
+   * - parameter
+     - value
+     - rule
+   * - CLIENT_SLOTS
+     - 16
+     - bursts in flight at any time, enforced by alc_dma, which holds rd_req_ready_i low at the limit
+   * - HOLD_BURSTS
+     - 4
+     - bursts in flight while rd_valid_i is high and rd_ready_o is low, checked by the assertion a_hold_rule of alc_dma_rd
+
+A client with more than four bursts in flight must therefore take every
+beat in the cycle it is offered. Each burst in flight holds one slot of the
+reorder buffer until its last beat leaves the buffer, and the buffer holds
+MAX_READS + CLIENT_SLOTS bursts (32). A client that stops taking data holds
+at most four slots, and the other clients keep the slots given in the table
+below for k such clients.
+
+.. list-table:: Slots left to the other clients
+   :header-rows: 1
+
+   * - clients that hold data back (k)
+     - slots left, 32 - 4k
+     - reads the others can have outstanding
+   * - 1 to 4
+     - 28 to 16
+     - 16, the AXI read limit
+   * - 5 to 7
+     - 12 to 4
+     - 12 to 4
+   * - 8 or more
+     - 0
+     - none until one of the k clients takes a beat
+
+While at most four clients hold data back, the other clients read at the
+rate they reach without them, so one client alone still takes one beat per
+clock at a memory latency of 200 cycles. The held data stays in the buffer
+and is delivered in order once its client takes beats again. Eight clients that hold
+data back at the same time, which only builds of more than eight clients
+allow, stop every other client.
+
+The block's own clients keep the rule at all times, because alc_derm and
+alc_jobq never have more than four bursts in flight. alc_jobq takes every
+beat as it arrives, and alc_derm leaves a beat untaken only while it
+unpacks the beats it already holds.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1

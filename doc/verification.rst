@@ -75,7 +75,7 @@ test-siso          tb_siso, tb_acs_spread                               Verilato
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
                    abort, large, cycles
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
-                   late_write
+                   hold, late_write
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
                    descerr, abort, abortdone, prio, midreset
 test-slice         tb_derm, tb_encout                                   Verilator
@@ -180,7 +180,9 @@ FIFO and arbiter                          formal fifo and rr_arb, every test
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency
-One read client at one beat per clock     tb_dma throughput
+One read client at one beat per clock     tb_dma throughput, tb_dma hold
+Read clients holding data back within     tb_dma stall and hold, formal dma_rd
+the hold rule
 Late first write beat delays only itself  tb_dma late_write
 Replica throughput cost                   perf_tput_rep2, perf_tput_rep4
 Accuracy against floating point           accuracy
@@ -541,7 +543,7 @@ Row   Line                         Test          Status    Result
 24    alc_core.sv:440              test-core     enabled   killed
 25    alc_enc_acc.sv:184           test-slice    enabled   killed
 26    alc_jobq_fetch.sv:241        test-ctrl     enabled   killed
-27    alc_dma_rd.sv:237            test-dma      enabled   killed
+27    alc_dma_rd.sv:238            test-dma      enabled   killed
 28    alc_jobq_fetch.sv:98         test-ctrl     enabled   killed
 30    alc_perm.sv:66               test-core     enabled   killed
 32    alc_jobq_valid.sv:149        test-ctrl     enabled   killed
