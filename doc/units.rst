@@ -71,8 +71,8 @@ rd_ready_o one cycle late, so a client that left a beat untaken in the
 previous cycle is served only while no other client has beats waiting.
 
 A read burst is in flight at a client port from the cycle its request is
-accepted until its last beat is taken. Every client must keep the two
-limits below, which are parameters of alc_dma.
+accepted until its last beat is taken. The two limits below apply to every
+client and are parameters of alc_dma.
 
 .. list-table:: Read bursts a client may have in flight
    :header-rows: 1
@@ -112,10 +112,11 @@ below for k such clients.
 
 While at most four clients hold data back, the other clients read at the
 rate they reach without them, so one client alone still takes one beat per
-clock at a memory latency of 200 cycles. The held data stays in the buffer
-and is delivered in order once its client takes beats again. Eight clients that hold
-data back at the same time, which only builds of more than eight clients
-allow, stop every other client.
+clock at a memory latency of 200 cycles. make test-dma checks both with two
+and with four clients held at the limit (tests stall and hold). The held
+data stays in the buffer and is delivered in order once its client takes
+beats again. Eight clients that hold data back at the same time, which only
+builds of more than eight clients allow, stop every other client.
 
 The block's own clients keep the rule at all times, because alc_derm and
 alc_jobq never have more than four bursts in flight. alc_jobq takes every
