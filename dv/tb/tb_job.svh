@@ -197,12 +197,12 @@ class tb_job;
   // Model run
   // ==========================================================================
 
-  function bit address_ok(longint unsigned addr, int address_width);
-    return addr[3:0] == 0 && (addr >> address_width) == 0;
+  function void set_model_addr(string field, longint unsigned addr);
+    alc_dpi_desc_set(h, field, int'(addr[31:0]));
+    alc_dpi_desc_set(h, {field, "_hi"}, int'(addr[63:32]));
   endfunction
 
   function void build(int max_couples, int address_width);
-    bit addresses_ok;
     h = alc_dpi_new();
     prof.apply(h, profile_enabled);
     alc_dpi_desc_set(h, "n", n_couples);
@@ -215,16 +215,12 @@ class tb_job;
     alc_dpi_desc_set(h, "replicas", replicas);
     alc_dpi_desc_set(h, "reenc_mode", reenc_mode);
     alc_dpi_desc_set(h, "tag", int'(tag));
+    alc_dpi_desc_set(h, "addr_width", address_width);
+    foreach (llr_addr[r]) set_model_addr($sformatf("llr_addr%0d", r), llr_addr[r]);
+    set_model_addr("dec_addr", dec_addr);
+    set_model_addr("code_addr", code_addr);
 
-    exp_status   = alc_dpi_validate(h, max_couples);
-    addresses_ok = address_ok(dec_addr, address_width);
-    for (int r = 0; r < replicas && r < ALC_MAX_REPLICAS; r++) begin
-      if (!address_ok(llr_addr[r], address_width)) addresses_ok = 1'b0;
-    end
-    if (reenc_mode != ALC_REENC_OFF && !address_ok(code_addr, address_width)) begin
-      addresses_ok = 1'b0;
-    end
-    if (exp_status == ALC_ST_OK && !addresses_ok) exp_status = ALC_ST_BAD_ADDRESS;
+    exp_status = alc_dpi_validate(h, max_couples);
 
     foreach (exp_rec[i]) exp_rec[i] = '0;
     exp_rec[0] = tag;
