@@ -74,7 +74,8 @@ class tb_scoreboard;
     if (job.core >= 0) begin
       tb_error($sformatf("tag %0h started on cores %0d and %0d", tag, job.core, core));
     end
-    job.core = core;
+    job.core        = core;
+    job.start_cycle = now_cycle;
   endfunction
 
   // Counts the aborts of a decoding half while its successor waits in the
