@@ -43,6 +43,7 @@ package tb_pkg;
   `include "tb_env.svh"
   `include "tb_tests.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_rules.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;

@@ -1,0 +1,938 @@
+// ============================================================================
+// tb_tests_rules.svh : register rules and dispatch waits
+// ============================================================================
+
+class tb_tests_rules extends tb_tests_cov;
+
+  // IRQ_ENABLE and IRQ_STATUS bits, and CWERR_SLOT.PENDING
+  localparam logic [31:0] IRQ_RECORD     = 32'h0000_0001;
+  localparam logic [31:0] IRQ_JOB_ERR    = 32'h0000_0002;
+  localparam logic [31:0] IRQ_CWRITE_ERR = 32'h0000_0008;
+  localparam logic [31:0] CWERR_PENDING  = 32'h8000_0000;
+
+  function new(tb_env env, virtual tb_clk_if cif);
+    super.new(env, cif);
+  endfunction
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+
+  function tb_job rule_job(int p, int status = ALC_ST_OK);
+    tb_job job;
+    job            = env.new_job(p, env.profiles[p].n_couples);
+    env.randomize_job(job);
+    job.es_mode    = ALC_ES_OFF;
+    job.iterations = 1;
+    job.replicas   = 1;
+    if (status == ALC_ST_BAD_LENGTH) job.n_couples = ALC_MIN_COUPLES - 1;
+    if (status == ALC_ST_BAD_ITER) job.iterations = 0;
+    env.prepare(job);
+    if (job.exp_status != status) begin
+      tb_error($sformatf("model gives status %02h, expected %02h", job.exp_status, status));
+    end
+    return job;
+  endfunction
+
+  task program_dvb(int p);
+    tb_profile prof;
+    prof = new();
+    prof.set_dvb_rcs(ALC_MIN_COUPLES);
+    env.program_profile(p, prof);
+  endtask
+
+  task program_large(int p);
+    tb_profile prof;
+    prof = new();
+    prof.set_random(env.max_couples, env.max_couples);
+    env.program_profile(p, prof);
+  endtask
+
+  task restart_consumer();
+    fork
+      env.consumer();
+    join_none
+  endtask
+
+  task clear_irq_status();
+    logic [31:0] data;
+    env.axil.read(ALC_REG_IRQ_STATUS, data);
+    if (data != 0) env.axil.write(ALC_REG_IRQ_STATUS, data);
+  endtask
+
+  // ==========================================================================
+  // Reserved bits after writes of all ones
+  // ==========================================================================
+
+  // Writes all ones, checks the response, and reads back the expected value
+  // under the mask of every bit that the rule fixes.
+  task ones_check(logic [15:0] addr, int resp, logic [31:0] value, logic [31:0] mask = '1);
+    logic [31:0] data;
+    env.axil.write(addr, 32'hFFFF_FFFF, resp);
+    env.axil.read(addr, data);
+    if ((data & mask) !== (value & mask)) begin
+      tb_error($sformatf("%h reads %h after a write of all ones, expected %h (mask %h)", addr,
+                         data, value, mask));
+    end
+  endtask
+
+  task test_regs_reserved();
+    tb_job       first_error;
+    logic [31:0] data;
+    logic [31:0] config_word;
+    program_dvb(0);
+
+    // two errors and a record, so that the capture registers hold values
+    first_error = rule_job(0, ALC_ST_BAD_LENGTH);
+    env.submit(first_error, 2);
+    env.wait_idle();
+    env.submit(rule_job(0, ALC_ST_BAD_ITER), 1);
+    env.submit(rule_job(0), 3);
+    env.wait_idle();
+    stop_consumer();
+    clear_irq_status();
+
+    // global registers
+    ones_check(ALC_REG_ID, 2, ALC_ID_VALUE);
+    config_word = {4'h0, 8'(env.address_width), 12'(env.max_couples), 8'(env.num_cores)};
+    ones_check(ALC_REG_CONFIG, 2, config_word);
+    ones_check(ALC_REG_CTRL, 0, 32'h1);
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    ones_check(ALC_REG_STATUS, 2, 32'h0, 32'hFFFF_FFF8);
+    env.axil.read_check(ALC_REG_ERR_STATUS, 32'h0000_1003);
+    ones_check(ALC_REG_ERR_STATUS, 0, 32'h0000_1000);
+    ones_check(ALC_REG_ERR_INFO, 2, (32'(first_error.ring) << 16) | 32'(first_error.slot));
+    ones_check(ALC_REG_ERR_TAG, 2, first_error.tag);
+    ones_check(ALC_REG_IRQ_ENABLE, 0, 32'h0000_00FF);
+    ones_check(ALC_REG_IRQ_STATUS, 0, 32'h0);
+    ones_check(ALC_REG_WDOG_LIMIT, 0, 32'hFFFF_FFFF);
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0);
+    ones_check(ALC_REG_CWERR_SLOT, 0, 32'h0);
+    ones_check(ALC_REG_CWERR_TAG, 2, 32'h0);
+    ones_check(ALC_REG_CORE_BUSY, 2, 32'h0);
+
+    // Descriptor rings, disabled. SIZE is written again before CTRL so that
+    // the ring is empty when the write of all ones enables and aborts it.
+    for (int r = 0; r < ALC_NUM_RINGS; r++) begin
+      logic [15:0] block;
+      block = ring_reg(r, 0);
+      env.axil.write(block + ALC_RING_CTRL, 32'h0);
+      ones_check(block + ALC_RING_BASE_LO, 0, 32'hFFFF_FFC0);
+      ones_check(block + ALC_RING_BASE_HI, 0, 32'h0000_FFFF);
+      ones_check(block + ALC_RING_SIZE, 0, 32'h0000_000F);
+      ones_check(block + ALC_RING_PROD, 0, 32'h0000_FFFF);
+      ones_check(block + ALC_RING_CONS, 2, 32'h0);
+      ones_check(block + ALC_RING_STATUS, 2, 32'h0);
+      env.axil.write(block + ALC_RING_SIZE, 32'h0000_000F);
+      env.axil.read_check(block + ALC_RING_PROD, 32'h0);
+      env.axil.write(block + ALC_RING_CTRL, 32'hFFFF_FFFF);
+      poll(block + ALC_RING_CTRL, 32'hFFFF_FFFF, 32'h0, 100, data);
+      env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h10 << r);
+      env.axil.read_check(block + ALC_RING_STATUS, 32'h0);
+      env.axil.write(ALC_REG_IRQ_STATUS, 32'h10 << r);
+    end
+
+    // completion ring, empty, so the enable writes nothing
+    begin
+      logic [15:0] block;
+      block = ALC_REG_CRING_BASE;
+      env.axil.write(block + ALC_RING_CTRL, 32'h0);
+      ones_check(block + ALC_RING_BASE_LO, 0, 32'hFFFF_FFF0);
+      ones_check(block + ALC_RING_BASE_HI, 0, 32'h0000_FFFF);
+      ones_check(block + ALC_RING_SIZE, 0, 32'h0000_000F);
+      ones_check(block + ALC_RING_CONS, 0, 32'h0000_FFFF);
+      ones_check(block + ALC_RING_PROD, 2, 32'h0);
+      ones_check(block + ALC_RING_STATUS, 2, 32'h0);
+      ones_check(block + ALC_RING_CTRL, 0, 32'h1);
+      env.axil.write(block + ALC_RING_CTRL, 32'h0);
+    end
+
+    // Profiles. Profile 0 is enabled and idle, the others are disabled and
+    // their table words are RAM that return every bit as written.
+    for (int p = 0; p < ALC_NUM_PROFILES; p++) begin
+      ones_check(prof_reg(p, ALC_PROF_CTRL), 0, 32'h1);
+      ones_check(prof_reg(p, ALC_PROF_STATUS), 2, 32'h3);
+      if (p == 0) continue;
+      env.axil.write(prof_reg(p, ALC_PROF_CTRL), 32'h0);
+      env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0);
+      for (int offset = ALC_PROF_CODE; offset < ALC_PROF_TABLE_END; offset += 4) begin
+        if (!spec_mapped(prof_reg(p, 16'(offset)))) continue;
+        ones_check(prof_reg(p, 16'(offset)), 0, 32'hFFFF_FFFF);
+      end
+    end
+
+    // back to service
+    for (int r = 0; r < ALC_NUM_RINGS; r++) set_ring(r, env.ring_base[r], env.ring_log2[r]);
+    set_cring(env.cring_base, env.cring_log2);
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+    restart_consumer();
+    for (int j = 0; j < 4; j++) env.submit(rule_job(0), j);
+    env.wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Ring indices written at 2^SIZE or above
+  // ==========================================================================
+
+  // Bits of PROD above SIZE, and a random multiple of 2^SIZE on top of the
+  // index the block uses
+  function logic [15:0] index_alias(int index, int log2_entries);
+    logic [15:0] high;
+    high = 16'($urandom_range(16'hFFFF, 1)) << log2_entries;
+    if (high == 0) high = 16'h1 << log2_entries;
+    return high | 16'(index & ((1 << log2_entries) - 1));
+  endfunction
+
+  task doorbell_alias(int r, int count);
+    logic [15:0] block;
+    logic [15:0] value;
+    logic [31:0] data;
+    int          cons;
+    int          size_mask;
+    block     = ring_reg(r, 0);
+    size_mask = (1 << env.ring_log2[r]) - 1;
+    env.axil.read(block + ALC_RING_CONS, data);
+    cons = int'(data[15:0]);
+    for (int j = 0; j < count; j++) env.submit(rule_job(0), r, 1'b0);
+    value = index_alias(env.ring_prod[r], env.ring_log2[r]);
+    env.axil.write(block + ALC_RING_PROD, 32'hFFFF_0000 | 32'(value));
+    env.axil.read_check(block + ALC_RING_PROD, 32'(value));
+    env.wait_idle();
+    env.axil.read_check(block + ALC_RING_CONS, 32'((cons + count) & size_mask));
+    env.axil.read_check(block + ALC_RING_PROD, 32'(value));
+  endtask
+
+  task test_regs_index_wrap();
+    logic [15:0] block;
+    logic [15:0] value;
+    logic [31:0] data;
+    int          reads;
+    int          cons;
+    program_dvb(0);
+
+    // PROD above 2^SIZE is used modulo 2^SIZE
+    for (int r = 0; r < ALC_NUM_RINGS; r++) doorbell_alias(r, 1 + r);
+
+    // PROD equal to CONS modulo 2^SIZE leaves the ring empty
+    for (int r = 0; r < ALC_NUM_RINGS; r++) begin
+      block = ring_reg(r, 0);
+      env.axil.read(block + ALC_RING_CONS, data);
+      cons  = int'(data[15:0]);
+      reads = env.ring_region[r].read_bytes;
+      value = index_alias(cons, env.ring_log2[r]);
+      env.axil.write(block + ALC_RING_PROD, 32'(value));
+      env.wait_cycles(1500);
+      if (env.ring_region[r].read_bytes != reads) begin
+        tb_error($sformatf("ring %0d read a descriptor after PROD %h with CONS %0d", r, value,
+                           cons));
+      end
+      env.axil.read_check(block + ALC_RING_CONS, 32'(cons));
+      env.axil.read_check(block + ALC_RING_PROD, 32'(value));
+    end
+
+    // rings of two entries, CONS wrapping below 2
+    set_ring(3, env.ring_base[3], 1);
+    for (int j = 0; j < 5; j++) doorbell_alias(3, 1);
+    set_ring(3, env.ring_base[3], 4);
+
+    // Completion ring CONS above 2^SIZE. A full ring holds the record until
+    // CONS moves modulo 2^SIZE, and PROD wraps below 2^SIZE.
+    stop_consumer();
+    set_cring(env.alloc(16 * 4), 2);
+    block = ALC_REG_CRING_BASE;
+    value = index_alias(1, 2);
+    env.axil.write(block + ALC_RING_CONS, 32'hFFFF_0000 | 32'(value));
+    env.axil.read_check(block + ALC_RING_CONS, 32'(value));
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h1);
+    reads = env.cring_region.write_bytes;
+    env.submit(rule_job(0), 0);
+    env.wait_cycles(3000);
+    env.axil.read_check(block + ALC_RING_PROD, 32'h0);
+    if (env.cring_region.write_bytes != reads) tb_error("record written into a full ring");
+    value = index_alias(0, 2);
+    env.axil.write(block + ALC_RING_CONS, 32'(value));
+    wait_records(1);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h0);
+    env.drain_records();
+    value = index_alias(1, 2);
+    env.axil.write(block + ALC_RING_CONS, 32'(value));
+    for (int j = 0; j < 3; j++) env.submit(rule_job(0), j);
+    wait_records(3);
+    env.wait_cycles(2000);
+    env.axil.read_check(block + ALC_RING_PROD, 32'h0);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h1);
+    env.axil.read_check(block + ALC_RING_CONS, 32'(value));
+    env.drain_records();
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h0);
+    set_cring(env.alloc(16 * 64), 6);
+    restart_consumer();
+  endtask
+
+  // ==========================================================================
+  // Interrupt latencies
+  // ==========================================================================
+
+  bit          trace_run;
+  bit          irq_at[longint];
+  longint      record_b_cycle[$];
+  int          record_b_resp[$];
+  longint      lite_b_rise[$];
+
+  // Samples at every clock edge the values that the DUT sees at that edge.
+  task trace_edges();
+    bit lite_bvalid_q;
+    lite_bvalid_q = 1'b0;
+    trace_run     = 1'b1;
+    while (trace_run) begin
+      @(posedge cif.clk_i);
+      irq_at[cif.cycle] = cif.irq;
+      if (env.mem.vif.bvalid && env.mem.vif.bready && env.mem.vif.bid == 0) begin
+        record_b_cycle.push_back(cif.cycle);
+        record_b_resp.push_back(int'(env.mem.vif.bresp));
+      end
+      if (env.axil.vif.bvalid && !lite_bvalid_q) lite_b_rise.push_back(cif.cycle);
+      lite_bvalid_q = env.axil.vif.bvalid;
+    end
+  endtask
+
+  function logic irq_sample(longint cycle);
+    if (!irq_at.exists(cycle)) begin
+      tb_error($sformatf("no irq_o sample at cycle %0d", cycle));
+      return 1'bx;
+    end
+    return irq_at[cycle];
+  endfunction
+
+  // irq_o low up to the cycle before the given one and high from it on
+  function void check_rise(longint event_cycle, int latency, string what);
+    bit old_level;
+    bit new_level;
+    old_level = irq_sample(event_cycle + latency - 1);
+    new_level = irq_sample(event_cycle + latency);
+    if (old_level !== 1'b0 || new_level !== 1'b1) begin
+      tb_error($sformatf({"%s: event at cycle %0d, irq_o %0b at t + %0d and %0b at t + %0d,",
+                          " expected 0 then 1"}, what, event_cycle, old_level, latency - 1,
+                         new_level, latency));
+      for (longint c = event_cycle; c <= event_cycle + latency + 3; c++) begin
+        if (irq_at.exists(c) && irq_at[c]) begin
+          tb_info($sformatf("%s: irq_o first high at t + %0d", what, c - event_cycle));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Register write through the single channels, with the response held for
+  // a few cycles. Returns the cycle in which BVALID rose.
+  task timed_write(input logic [15:0] addr, input logic [31:0] data, output longint rise);
+    int resp;
+    int mark;
+    env.axil.lock.get();
+    mark = lite_b_rise.size();
+    fork
+      env.axil.send_aw(addr);
+      env.axil.send_w(data);
+    join
+    env.axil.take_b(resp, 3);
+    env.axil.lock.put();
+    if (resp != 0) tb_error($sformatf("write %h = %h: BRESP %0d", addr, data, resp));
+    rise = (lite_b_rise.size() > mark) ? lite_b_rise[mark] : -1;
+    if (rise < 0) tb_error($sformatf("write %h: no BVALID rise seen", addr));
+  endtask
+
+  // irq_o changes in the cycle in which the write response rises
+  task check_write_edge(logic [15:0] addr, logic [31:0] data, bit old_level, bit new_level,
+                        string what);
+    longint rise;
+    timed_write(addr, data, rise);
+    if (rise < 0) return;
+    env.wait_cycles(2);
+    if (irq_sample(rise - 1) !== old_level || irq_sample(rise) !== new_level) begin
+      tb_error($sformatf({"%s: irq_o %0b before and %0b in the cycle BVALID rises,",
+                          " expected %0b and %0b"}, what, irq_sample(rise - 1), irq_sample(rise),
+                         old_level, new_level));
+    end
+  endtask
+
+  // Waits for the next record write response and returns its cycle.
+  task next_record_b(input int mark, input int max_cycles, output longint cycle,
+                     output int resp);
+    int waited;
+    waited = 0;
+    while (record_b_cycle.size() <= mark && waited < max_cycles) begin
+      @(posedge cif.clk_i);
+      waited++;
+    end
+    cycle = -1;
+    resp  = -1;
+    if (record_b_cycle.size() <= mark) begin
+      tb_error("no record write response");
+      return;
+    end
+    cycle = record_b_cycle[mark];
+    resp  = record_b_resp[mark];
+    env.wait_cycles(8);
+  endtask
+
+  task record_latency(tb_job job, logic [31:0] enable, bit expect_error, string what);
+    longint t;
+    int     resp;
+    int     mark;
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, enable);
+    mark = record_b_cycle.size();
+    env.submit(job, 0);
+    next_record_b(mark, 20000, t, resp);
+    if (t < 0) return;
+    if ((resp != 0) != expect_error) tb_error($sformatf("%s: record BRESP %0d", what, resp));
+    if (irq_sample(t) !== 1'b0) tb_error($sformatf("%s: irq_o high before the event", what));
+    check_rise(t, 3, what);
+  endtask
+
+  // Reads one register back to back with RREADY high until stream_run is
+  // cleared. Each value is paired with the cycle of its address handshake.
+  bit          stream_run;
+  bit          stream_done;
+  longint      stream_ar[$];
+  logic [31:0] stream_data[$];
+
+  task read_stream(logic [15:0] addr);
+    env.axil.lock.get();
+    stream_ar.delete();
+    stream_data.delete();
+    stream_done          = 1'b0;
+    env.axil.vif.araddr  <= addr;
+    env.axil.vif.arvalid <= 1'b1;
+    env.axil.vif.rready  <= 1'b1;
+    forever begin
+      @(posedge cif.clk_i);
+      if (env.axil.vif.arvalid && env.axil.vif.arready) stream_ar.push_back(cif.cycle);
+      if (env.axil.vif.rvalid && env.axil.vif.rready) stream_data.push_back(env.axil.vif.rdata);
+      if (!env.axil.vif.arvalid && stream_data.size() == stream_ar.size()) break;
+      if (!stream_run && env.axil.vif.arvalid && env.axil.vif.arready) begin
+        env.axil.vif.arvalid <= 1'b0;
+      end
+    end
+    env.axil.vif.rready <= 1'b0;
+    env.axil.lock.put();
+    stream_done = 1'b1;
+  endtask
+
+  task start_stream(logic [15:0] addr);
+    stream_run  = 1'b1;
+    stream_done = 1'b0;
+    fork
+      read_stream(addr);
+    join_none
+    @(posedge cif.clk_i);
+  endtask
+
+  task end_stream();
+    stream_run = 1'b0;
+    wait (stream_done);
+  endtask
+
+  // A register read returns the value of cycle a + d, where a is the cycle
+  // of its address handshake and d is a delay the specification leaves
+  // open. Given the cycle in which the streamed value changed, the first
+  // read that shows the change and the read before it bound d.
+  function void delay_window(logic [31:0] mask, logic [31:0] value, longint change,
+                             string what, output longint low, output longint high);
+    int first;
+    first = -1;
+    foreach (stream_data[i]) begin
+      if ((stream_data[i] & mask) == value) begin
+        first = i;
+        break;
+      end
+    end
+    low  = 1;
+    high = 0;
+    if (first < 0) begin
+      tb_error($sformatf("%s: no read of %0d shows the change", what, stream_data.size()));
+    end else if (first == 0) begin
+      tb_error($sformatf("%s: the first read already shows the change", what));
+    end else begin
+      low  = change - stream_ar[first];
+      high = change - stream_ar[first-1] - 1;
+      tb_info($sformatf("%s: change at cycle %0d, reads at %0d and %0d, read delay %0d to %0d",
+                        what, change, stream_ar[first-1], stream_ar[first], low, high));
+    end
+  endfunction
+
+  function longint first_irq_high(longint from, longint to);
+    for (longint c = from; c <= to; c++) if (irq_at.exists(c) && irq_at[c]) return c;
+    return -1;
+  endfunction
+
+  task wait_irq_high(int max_cycles);
+    int waited;
+    waited = 0;
+    while (!cif.irq && waited < max_cycles) begin
+      @(posedge cif.clk_i);
+      waited++;
+    end
+    env.wait_cycles(8);
+  endtask
+
+  // RING_HALT one cycle after HALTED, and PROD two cycles after the record's
+  // write response. Both show only through reads, so the read delay is
+  // first bounded on IRQ_STATUS, whose RECORD bit drives irq_o directly,
+  // and every register read is taken to have the same delay.
+  task read_latencies();
+    longint cal_low;
+    longint cal_high;
+    longint low;
+    longint high;
+    longint rise;
+    longint t;
+    int     mark;
+    int     resp;
+    tb_job  job;
+
+    // read delay on IRQ_STATUS.RECORD
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, IRQ_RECORD);
+    env.submit(rule_job(0), 0);
+    start_stream(ALC_REG_IRQ_STATUS);
+    wait_irq_high(20000);
+    end_stream();
+    rise = first_irq_high(stream_ar[0], cif.cycle);
+    if (rise < 0) tb_error("read delay: no RECORD interrupt");
+    delay_window(IRQ_RECORD, IRQ_RECORD, rise, "IRQ_STATUS.RECORD", cal_low, cal_high);
+    env.drain_records();
+
+    // completion ring PROD in cycle t + 2
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, IRQ_RECORD);
+    mark = record_b_cycle.size();
+    env.submit(rule_job(0), 0);
+    start_stream(ALC_REG_CRING_BASE + ALC_RING_PROD);
+    next_record_b(mark, 20000, t, resp);
+    end_stream();
+    if (t >= 0) begin
+      delay_window(32'hFFFF, 32'((env.cring_cons + 1) & ((1 << env.cring_log2) - 1)), t + 2,
+                   "completion PROD at t + 2", low, high);
+      if (low > high || high < cal_low || low > cal_high) begin
+        tb_error($sformatf({"completion PROD does not advance at t + 2 under the read delay",
+                            " %0d to %0d found on IRQ_STATUS"}, cal_low, cal_high));
+      end
+    end
+    env.drain_records();
+
+    // HALTED in cycle r - 1 when RING_HALT rises in cycle r
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h4);
+    env.mem.set_fixed(200);
+    job        = rule_job(0);
+    job.inject = ALC_ST_DESC_READ_ERR;
+    env.mem.err_read.push_back(env.ring_region[3]);
+    env.submit(job, 3);
+    start_stream(ring_reg(3, ALC_RING_STATUS));
+    wait_irq_high(20000);
+    end_stream();
+    env.mem.err_read.delete();
+    restore_memory();
+    rise = first_irq_high(stream_ar[0], cif.cycle);
+    if (rise < 0) begin
+      tb_error("no RING_HALT interrupt");
+    end else begin
+      delay_window(32'h2, 32'h2, rise - 1, "ring 3 HALTED at r - 1", low, high);
+      if (low > high || high < cal_low || low > cal_high) begin
+        tb_error($sformatf({"RING_HALT does not rise one cycle after HALTED under the read",
+                            " delay %0d to %0d found on IRQ_STATUS"}, cal_low, cal_high));
+      end
+    end
+    wait_records(1);
+    env.drain_records();
+    env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+    env.axil.write(ring_reg(3, ALC_RING_CTRL), 32'h0);
+    env.axil.write(ring_reg(3, ALC_RING_CTRL), 32'h1);
+  endtask
+
+  task test_regs_irq_latency();
+    tb_job       job;
+    logic [31:0] data;
+    longint      t;
+    int          resp;
+    int          mark;
+    logic [15:0] block;
+    program_dvb(0);
+    program_large(1);
+    stop_consumer();
+    fork
+      trace_edges();
+    join_none
+
+    // RECORD and JOB_ERR three cycles after the record's write response
+    record_latency(rule_job(0), IRQ_RECORD, 1'b0, "RECORD");
+    env.drain_records();
+    record_latency(rule_job(0, ALC_ST_BAD_LENGTH), IRQ_JOB_ERR, 1'b0, "JOB_ERR");
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h3);
+    env.drain_records();
+
+    // enable and status writes act in the cycle BVALID rises
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    record_latency(rule_job(0), IRQ_RECORD, 1'b0, "RECORD again");
+    check_write_edge(ALC_REG_IRQ_ENABLE, 32'h0, 1'b1, 1'b0, "IRQ_ENABLE cleared");
+    check_write_edge(ALC_REG_IRQ_ENABLE, IRQ_RECORD, 1'b0, 1'b1, "IRQ_ENABLE set");
+    check_write_edge(ALC_REG_IRQ_STATUS, IRQ_RECORD, 1'b1, 1'b0,
+                     "IRQ_STATUS cleared");
+    env.drain_records();
+
+    // CWRITE_ERR three cycles after the failed response, cleared by W1C
+    job = rule_job(0);
+    env.mem.err_write.push_back(env.cring_region);
+    record_latency(job, IRQ_CWRITE_ERR, 1'b1, "CWRITE_ERR");
+    env.mem.err_write.delete();
+    env.axil.read_check(ALC_REG_IRQ_STATUS, IRQ_CWRITE_ERR);
+    check_write_edge(ALC_REG_IRQ_STATUS, IRQ_CWRITE_ERR, 1'b1, 1'b0,
+                     "CWRITE_ERR cleared");
+    env.axil.write(ALC_REG_IRQ_ENABLE, IRQ_RECORD);
+    mark = record_b_cycle.size();
+    env.axil.write(ALC_REG_CWERR_SLOT, CWERR_PENDING);
+    next_record_b(mark, 4000, t, resp);
+    if (t >= 0) check_rise(t, 3, "RECORD after the retry");
+    env.drain_records();
+
+    // ABORT_DONE four cycles after the last record of a decoding job
+    block = ring_reg(1, 0);
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << 1);
+    job           = long_job(1, env.profiles[1].n_couples);
+    job.may_abort = 1'b1;
+    env.submit(job, 1);
+    poll(ALC_REG_STATUS, 32'h2, 32'h2, 400, data);
+    env.wait_cycles(500);
+    mark = record_b_cycle.size();
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    next_record_b(mark, 200000, t, resp);
+    env.wait_cycles(20);
+    if (t >= 0) begin
+      if (record_b_cycle.size() != mark + 1) begin
+        tb_error($sformatf("%0d record writes after the abort, expected one",
+                           record_b_cycle.size() - mark));
+      end
+      check_rise(t, 4, "ABORT_DONE after the last record");
+    end
+    env.axil.read_check(block + ALC_RING_CTRL, 32'h0);
+    env.drain_records();
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+
+    read_latencies();
+
+    trace_run = 1'b0;
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    restart_consumer();
+    env.submit(rule_job(0), 3);
+  endtask
+
+  // ABORT_DONE two cycles after the CTRL write of a ring with no read
+  // outstanding and every record written: rings never used, then rings
+  // whose jobs have all completed
+  task test_regs_abort_idle();
+    logic [15:0] block;
+    longint      rise;
+    program_dvb(0);
+    stop_consumer();
+    fork
+      trace_edges();
+    join_none
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        for (int r = 0; r < ALC_NUM_RINGS; r++) env.submit(rule_job(0), r);
+        wait_records(ALC_NUM_RINGS);
+        env.drain_records();
+      end
+      for (int r = 0; r < ALC_NUM_RINGS; r++) begin
+        block = ring_reg(r, 0);
+        env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+        clear_irq_status();
+        env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << r);
+        timed_write(block + ALC_RING_CTRL, 32'h3, rise);
+        env.wait_cycles(8);
+        if (rise >= 0) begin
+          check_rise(rise, 2, $sformatf("ABORT_DONE of idle ring %0d, round %0d", r, round));
+        end
+        env.axil.read_check(block + ALC_RING_CTRL, 32'h0);
+        env.axil.write(block + ALC_RING_CTRL, 32'h1);
+      end
+    end
+    trace_run = 1'b0;
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    restart_consumer();
+  endtask
+
+  // ==========================================================================
+  // Two wait places for dispatch
+  // ==========================================================================
+
+  function void check_not_started(tb_job job, string what);
+    if (job.start_cycle >= 0 || job.llr_region[0].read_bytes != 0) begin
+      tb_error($sformatf("%s: tag %0h started", what, job.tag));
+    end
+  endfunction
+
+  function void check_no_record(tb_job job, string what);
+    if (!env.sb.jobs.exists(job.tag)) begin
+      tb_error($sformatf("%s: tag %0h (ring %0d slot %0d) has a record", what, job.tag,
+                         job.ring, job.slot));
+    end
+  endfunction
+
+  function int done_index(tb_job job);
+    foreach (env.sb.done[i]) if (env.sb.done[i] == job) return i;
+    return -1;
+  endfunction
+
+  function int ring_passed(int r, int first_slot, logic [31:0] cons);
+    return (int'(cons[15:0]) - first_slot) & ((1 << env.ring_log2[r]) - 1);
+  endfunction
+
+  // A descriptor that is validated only after its profile was disabled
+  function void expect_disabled(tb_job job);
+    job.exp_status      = ALC_ST_PROFILE_DISABLED;
+    job.exp_rec[1][7:0] = ALC_ST_PROFILE_DISABLED;
+    job.exp_rec[2]      = '0;
+    job.exp_rec[3]      = '0;
+  endfunction
+
+  task set_profile_enable(int p, bit enable);
+    env.axil.write(prof_reg(p, ALC_PROF_CTRL), 32'(enable));
+    env.prof_enabled[p] = enable;
+  endtask
+
+  task test_dispatch_wait();
+    tb_job       jobs[$];
+    tb_job       third;
+    tb_job       late;
+    tb_job       reject;
+    logic [31:0] data;
+    logic [31:0] prod;
+    logic [15:0] block;
+    int          first_slot;
+    int          passed;
+    for (int p = 0; p < 3; p++) program_dvb(p);
+    program_large(3);
+
+    // Under DISPATCH_HOLD two jobs are validated and wait. The rejection
+    // between them gets its record, the descriptors behind them stay
+    // unvalidated and see the profile disabled once the hold is cleared.
+    stop_consumer();
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    jobs.push_back(rule_job(0));
+    jobs.push_back(rule_job(0, ALC_ST_BAD_LENGTH));
+    jobs.push_back(rule_job(0));
+    jobs.push_back(rule_job(0));
+    jobs.push_back(rule_job(0, ALC_ST_BAD_LENGTH));
+    foreach (jobs[j]) env.submit(jobs[j], 1);
+    env.wait_cycles(3000);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD,
+                        (prod + 1) & ((1 << env.cring_log2) - 1));
+    env.drain_records();
+    if (env.sb.jobs.exists(jobs[1].tag)) tb_error("rejection between the waiting jobs: no record");
+    foreach (jobs[j]) begin
+      if (j != 1) check_no_record(jobs[j], "two jobs wait");
+      check_not_started(jobs[j], "under DISPATCH_HOLD");
+    end
+    env.axil.read_check(ALC_REG_CORE_BUSY, 32'h0);
+    set_profile_enable(0, 1'b0);
+    expect_disabled(jobs[3]);
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    restart_consumer();
+    env.wait_idle();
+    set_profile_enable(0, 1'b1);
+    jobs.delete();
+
+    // A descriptor of ring 0 fetched behind two waiting jobs of ring 3 is
+    // dispatched after them, and ahead of the third job of ring 3.
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    for (int j = 0; j < 3; j++) begin
+      jobs.push_back(rule_job(j % 2));
+      env.submit(jobs[$], 3);
+    end
+    env.wait_cycles(2000);
+    late = rule_job(2);
+    env.submit(late, 0);
+    env.wait_cycles(2000);
+    env.axil.read_check(ring_reg(0, ALC_RING_CONS), 32'(env.ring_prod[0]));
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    env.wait_idle();
+    if (late.start_cycle < 0 || jobs[2].start_cycle < 0) begin
+      tb_error("dispatch order: a job was never dispatched");
+    end else if (late.start_cycle > jobs[2].start_cycle) begin
+      tb_error($sformatf({"ring 0 tag %0h dispatched at cycle %0d after the third ring 3 job",
+                          " (cycle %0d)"}, late.tag, late.start_cycle, jobs[2].start_cycle));
+    end
+    jobs.delete();
+
+    // An abort behind two waiting jobs of another ring completes only once
+    // DISPATCH_HOLD is cleared. Its descriptors were never validated, so the
+    // rejected one also completes with ABORTED.
+    stop_consumer();
+    clear_irq_status();
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    for (int j = 0; j < 2; j++) begin
+      jobs.push_back(rule_job(j));
+      env.submit(jobs[$], 0);
+    end
+    env.wait_cycles(2000);
+    block        = ring_reg(2, 0);
+    first_slot   = env.ring_prod[2];
+    third        = rule_job(2, ALC_ST_BAD_LENGTH);
+    third.inject = ALC_ST_ABORTED;
+    env.submit(third, 2);
+    late         = rule_job(2);
+    late.inject  = ALC_ST_ABORTED;
+    env.submit(late, 2);
+    env.wait_cycles(2000);
+    env.axil.read(block + ALC_RING_CONS, data);
+    passed = ring_passed(2, first_slot, data);
+    if (passed == 0) tb_error("ring 2 fetched no descriptor behind the waiting jobs");
+    env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    env.wait_cycles(5000);
+    env.axil.read_check(block + ALC_RING_CTRL, 32'h2, 32'h2);
+    env.axil.read_check(block + ALC_RING_STATUS, 32'h4, 32'h4);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h0, 32'h40);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 2000, data);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h40, 32'h40);
+    env.axil.read(block + ALC_RING_CONS, data);
+    passed = ring_passed(2, first_slot, data);
+    if (passed < 1) env.sb.forget(third);
+    if (passed < 2) env.sb.forget(late);
+    tb_info($sformatf("ring 2 aborted behind two waiting jobs with %0d of 2 fetched", passed));
+    restart_consumer();
+    env.wait_idle();
+    env.ring_prod[2] = int'(data[15:0]);
+    env.ring_doorbell(2);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    jobs.delete();
+
+    // With only jobs of its own ring in the wait places the abort completes
+    // under DISPATCH_HOLD.
+    stop_consumer();
+    clear_irq_status();
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    block      = ring_reg(1, 0);
+    first_slot = env.ring_prod[1];
+    for (int j = 0; j < 3; j++) begin
+      jobs.push_back(rule_job(j % 2, (j == 2) ? ALC_ST_BAD_LENGTH : ALC_ST_OK));
+      jobs[$].inject = ALC_ST_ABORTED;
+      env.submit(jobs[$], 1);
+    end
+    env.wait_cycles(2000);
+    env.axil.write(block + ALC_RING_CTRL, 32'h3);
+    poll(block + ALC_RING_CTRL, 32'h3, 32'h0, 1000, data);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h20, 32'h20);
+    env.axil.read(block + ALC_RING_CONS, data);
+    passed = ring_passed(1, first_slot, data);
+    foreach (jobs[j]) if (j >= passed) env.sb.forget(jobs[j]);
+    env.drain_records();
+    foreach (jobs[j]) begin
+      if (j < passed && env.sb.jobs.exists(jobs[j].tag)) begin
+        tb_error($sformatf("ring 1 slot %0d has no record at ABORT_DONE under DISPATCH_HOLD",
+                           jobs[j].slot));
+      end
+      if (j < passed) check_not_started(jobs[j], "aborted under DISPATCH_HOLD");
+    end
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    env.ring_prod[1] = int'(data[15:0]);
+    env.ring_doorbell(1);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    restart_consumer();
+    env.wait_idle();
+    jobs.delete();
+
+    // Without the hold, every half of every core busy gives the same two
+    // waits. The rejected descriptor behind them gets its record only after
+    // a core half has freed, and the job behind it sees its profile disabled.
+    for (int j = 0; j < 2 * env.num_cores; j++) begin
+      jobs.push_back(long_job(3, env.profiles[3].n_couples));
+      env.submit(jobs[$], 0);
+    end
+    poll(ALC_REG_CORE_BUSY, 32'hFFFF, 32'((1 << env.num_cores) - 1), 400, data);
+    env.wait_cycles(1000);
+    for (int j = 0; j < 2; j++) begin
+      jobs.push_back(rule_job(j));
+      env.submit(jobs[$], 0);
+    end
+    reject = rule_job(2, ALC_ST_BAD_LENGTH);
+    env.submit(reject, 0);
+    third = rule_job(0);
+    env.submit(third, 0);
+    env.wait_cycles(4000);
+    foreach (jobs[j]) begin
+      if (j < 2 * env.num_cores) begin
+        if (!env.sb.jobs.exists(jobs[j].tag)) tb_error("long job done before the check");
+      end else begin
+        check_not_started(jobs[j], "every core half busy");
+      end
+    end
+    check_no_record(reject, "every core half busy");
+    check_not_started(third, "every core half busy");
+    set_profile_enable(0, 1'b0);
+    expect_disabled(third);
+    env.wait_idle();
+    set_profile_enable(0, 1'b1);
+    begin
+      int first_long;
+      first_long = env.sb.done.size();
+      for (int j = 0; j < 2 * env.num_cores; j++) begin
+        if (done_index(jobs[j]) >= 0 && done_index(jobs[j]) < first_long) begin
+          first_long = done_index(jobs[j]);
+        end
+      end
+      if (done_index(reject) < first_long) begin
+        tb_error($sformatf("rejected tag %0h recorded before any busy core half freed",
+                           reject.tag));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task run(string name);
+    case (name)
+      "regs_reserved": begin
+        start();
+        test_regs_reserved();
+        stop();
+      end
+      "regs_index_wrap": begin
+        start();
+        test_regs_index_wrap();
+        stop();
+      end
+      "regs_irq_latency": begin
+        start();
+        test_regs_irq_latency();
+        stop();
+      end
+      "regs_abort_idle": begin
+        start();
+        test_regs_abort_idle();
+        stop();
+      end
+      "dispatch_wait": begin
+        start();
+        test_dispatch_wait();
+        stop();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+
+endclass
