@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_tests_rules.svh : register rules and dispatch waits
+// tb_tests_rules.svh : register rules, dispatch waits and stream ends
 // ============================================================================
 
 class tb_tests_rules extends tb_tests_cov;
@@ -901,6 +901,124 @@ class tb_tests_rules extends tb_tests_cov;
   endtask
 
   // ==========================================================================
+  // Stream ends at the top of the address space
+  // ==========================================================================
+
+  int top_stream_checked;
+
+  function int transmitted_values(tb_job job);
+    int count;
+    count = 0;
+    for (int k = 0; k < job.n_couples; k++) begin
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) count += job.prof.transmitted(job.mask, k, s);
+    end
+    return count;
+  endfunction
+
+  // Stream lengths of the data layouts, whole beats each
+  function longint unsigned beats_bytes(int bits);
+    return 16 * ((longint'(bits) + 127) / 128);
+  endfunction
+
+  function longint unsigned llr_bytes(tb_job job);
+    return beats_bytes(transmitted_values(job) * job.llr_width);
+  endfunction
+
+  function longint unsigned code_bytes(tb_job job);
+    if (job.reenc_mode == ALC_REENC_MOTHER) return beats_bytes(ALC_NUM_STREAMS * job.n_couples);
+    return beats_bytes(transmitted_values(job));
+  endfunction
+
+  // One job with the chosen stream placed to end at the top (past clear) or
+  // one beat past it (past set). Streams: 0 to 3 a replica, 4 the
+  // decisions, 5 the codeword. Addresses of unused streams are kept.
+  task top_case(string what, tb_job job, int stream, bit past);
+    longint unsigned top;
+    longint unsigned bytes;
+    longint unsigned start;
+    int              expect_status;
+    top = longint'(1) << env.address_width;
+    for (int r = 0; r < job.replicas; r++) job.llr_addr[r] = env.alloc(int'(llr_bytes(job)));
+    job.dec_addr = env.alloc(int'(beats_bytes(2 * job.n_couples)));
+    if (job.reenc_mode != ALC_REENC_OFF) job.code_addr = env.alloc(int'(code_bytes(job)));
+    if (stream < ALC_MAX_REPLICAS) bytes = llr_bytes(job);
+    else if (stream == ALC_MAX_REPLICAS) bytes = beats_bytes(2 * job.n_couples);
+    else bytes = code_bytes(job);
+    start = top - bytes + (past ? 16 : 0);
+    if (stream < ALC_MAX_REPLICAS) job.llr_addr[stream] = start;
+    else if (stream == ALC_MAX_REPLICAS) job.dec_addr = start;
+    else job.code_addr = start;
+    env.prepare(job, 1'b1);
+    expect_status = past ? ALC_ST_BAD_ADDRESS : ALC_ST_OK;
+    if (job.exp_status != expect_status) begin
+      tb_error($sformatf("%s, %0d bytes from %h: model gives status %02h, expected %02h", what,
+                         bytes, start, job.exp_status, expect_status));
+    end
+    tb_info($sformatf("%s, %0d bytes from %h: status %02h", what, bytes, start,
+                      job.exp_status));
+    env.submit(job, top_stream_checked % ALC_NUM_RINGS);
+    env.wait_idle();
+    top_stream_checked++;
+  endtask
+
+  function tb_job top_job(int p, int mask, int llr_width, int replicas, int reenc_mode);
+    tb_job job;
+    int    amplitude;
+    job            = env.new_job(p, env.profiles[p].n_couples);
+    job.mask       = mask;
+    job.iterations = 1;
+    job.es_mode    = ALC_ES_OFF;
+    job.llr_width  = llr_width;
+    amplitude      = (1 << (llr_width - 1)) - 1;
+    job.lsb_scale  = (8 * 31) / amplitude;
+    job.replicas   = replicas;
+    job.reenc_mode = reenc_mode;
+    job.stim       = TB_STIM_NOISY;
+    return job;
+  endfunction
+
+  task test_addr_stream_end();
+    longint unsigned top;
+    tb_job           job;
+    top = longint'(1) << env.address_width;
+    program_dvb(0);
+    program_large(1);
+    top_stream_checked = 0;
+
+    for (int past = 1; past >= 0; past--) begin
+      // each replica of four, 5-bit LLRs at rate 4/5
+      for (int r = 0; r < ALC_MAX_REPLICAS; r++) begin
+        top_case($sformatf("replica %0d of 4", r), top_job(0, 1, 5, 4, ALC_REENC_OFF), r, past);
+      end
+
+      // the last used replica, with the unused ones past the top
+      job = top_job(0, 0, 7, 2, ALC_REENC_PUNCTURE);
+      job.llr_addr[2] = top - 16;
+      job.llr_addr[3] = top;
+      top_case("replica 1 of 2", job, 1, past);
+
+      // decisions of one beat and of many
+      top_case("decisions, N = 48", top_job(0, 0, 6, 1, ALC_REENC_MOTHER), ALC_MAX_REPLICAS,
+               past);
+      top_case($sformatf("decisions, N = %0d", env.profiles[1].n_couples),
+               top_job(1, 2, 4, 1, ALC_REENC_OFF), ALC_MAX_REPLICAS, past);
+
+      // codeword at mother rate and punctured
+      top_case("mother rate codeword, N = 48", top_job(0, 1, 6, 1, ALC_REENC_MOTHER),
+               ALC_MAX_REPLICAS + 1, past);
+      top_case("punctured codeword, N = 48", top_job(0, 1, 6, 1, ALC_REENC_PUNCTURE),
+               ALC_MAX_REPLICAS + 1, past);
+      top_case($sformatf("punctured codeword, N = %0d", env.profiles[1].n_couples),
+               top_job(1, 2, 5, 1, ALC_REENC_PUNCTURE), ALC_MAX_REPLICAS + 1, past);
+    end
+
+    // a codeword address past the top is ignored with REENC_MODE 0
+    job           = top_job(0, 0, 8, 1, ALC_REENC_OFF);
+    job.code_addr = top - 16;
+    top_case("decisions at the top, codeword off past it", job, ALC_MAX_REPLICAS, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -929,6 +1047,11 @@ class tb_tests_rules extends tb_tests_cov;
       "dispatch_wait": begin
         start();
         test_dispatch_wait();
+        stop();
+      end
+      "addr_stream_end": begin
+        start();
+        test_addr_stream_end();
         stop();
       end
       default: super.run(name);
