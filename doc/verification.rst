@@ -85,7 +85,9 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    abort_done, early_stop, regs_map, regs_axil,
                    regs_irq, regs_ring, regs_reset, regs_tables,
                    regs_wdog, regs_small_rings, regs_doorbell,
-                   regs_desc_halt, regs_reject_order, axi_desc_err,
+                   regs_desc_halt, regs_reject_order, regs_reserved,
+                   regs_index_wrap, regs_irq_latency, regs_abort_idle,
+                   dispatch_wait, addr_stream_end, axi_desc_err,
                    axi_llr_err, axi_wr_err, axi_cwerr_wrap,
                    axi_rings_large, axi_desc_drop, axi_cring_hold,
                    axi_abort_slow, axi_exokay
@@ -202,15 +204,48 @@ Descriptor read error with descriptors    regs_desc_halt
 behind it
 Validation order with several causes,     regs_reject_order
 ignored addresses and reserved bits
+Reserved register bits after writes of    regs_reserved
+all ones, profile table words as RAM
+Ring PROD and completion CONS written     regs_index_wrap
+at 2^SIZE or above
+Interrupt latencies of interface          regs_irq_latency, regs_abort_idle
+section 5.2, irq_o with its BVALID
+Two wait places for dispatch, the third   dispatch_wait
+descriptor and an abort behind them
+Stream ends at the top of the address     addr_stream_end
+space, one beat past it and at it
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the
-interface specification. They check only the listed fields. Reserved bits,
-index writes at 2^SIZE or above, the interrupt latencies of section 5.2 and
-the two wait places for dispatch were specified after these tests were
-written, and no test checks them yet. A read that meets a write of the same
-register in one cycle may return either value, and regs_axil counts both
-outcomes. The abort under DISPATCH_HOLD in regs_ring places its rejected
+interface specification. The older ones check only the listed fields, and
+regs_reserved reads every register back after a write of all ones, with the
+reserved bits expected as zero and the profile table words as written. A
+read that meets a write of the same register in one cycle may return either
+value, and regs_axil counts both outcomes.
+
+The latency tests sample irq_o, the record write responses on the AXI4
+manager port and the AXI4-Lite BVALID at every clock edge, and check the
+cycle in which irq_o changes against the event cycle t of section 5.2.
+HALTED and the completion ring's PROD are seen only through reads, and the
+specification does not give the cycle that a read returns. regs_irq_latency
+therefore streams reads of IRQ_STATUS while RECORD is set, which bounds the
+read delay, and takes every register read to have the same delay when it
+checks RING_HALT at t + 1 and PROD at t + 2. In the runs so far the block
+took a read every third cycle, so these two checks hold to within two
+cycles only.
+
+dispatch_wait tells validated descriptors from unvalidated ones by their
+records and by the profile. Under DISPATCH_HOLD a rejected descriptor
+between the two waiting jobs gets its record at once, and the descriptors
+behind them see their profile disabled when they are validated after the
+hold is cleared.
+
+addr_stream_end places each used stream in turn (each of four replicas,
+the last of two replicas, decisions of 1 and 16 beats, the codeword at
+mother rate and punctured) to end one beat past 2^ADDR_WIDTH and then
+exactly at it, and takes the stream lengths from section 7 of the interface
+specification. The model's status must agree with them before the job is
+submitted. The abort under DISPATCH_HOLD in regs_ring places its rejected
 descriptor first in the ring.
 
 4. Corner cases
