@@ -221,7 +221,8 @@ interface specification. The older ones check only the listed fields, and
 regs_reserved reads every register back after a write of all ones, with the
 reserved bits expected as zero and the profile table words as written. A
 read that meets a write of the same register in one cycle may return either
-value, and regs_axil counts both outcomes.
+value, and regs_axil counts both outcomes. The abort under DISPATCH_HOLD in
+regs_ring places its rejected descriptor first in the ring.
 
 The latency tests sample irq_o, the record write responses on the AXI4
 manager port and the AXI4-Lite BVALID at every clock edge, and check the
@@ -245,8 +246,15 @@ the last of two replicas, decisions of 1 and 16 beats, the codeword at
 mother rate and punctured) to end one beat past 2^ADDR_WIDTH and then
 exactly at it, and takes the stream lengths from section 7 of the interface
 specification. The model's status must agree with them before the job is
-submitted. The abort under DISPATCH_HOLD in regs_ring places its rejected
-descriptor first in the ring.
+submitted, so the test also needs the model's validation to check the end
+of every used stream.
+
+Two of these tests fail on the present RTL and are listed in
+dv/known_failures.txt. addr_stream_end fails because validation checks only
+the start address of a stream, so the seven cases whose stream starts below
+2^ADDR_WIDTH are decoded with status OK. regs_abort_idle fails because the
+abort of a ring with nothing outstanding sets ABORT_DONE in cycle t + 5 in
+five of its eight writes, against t + 2 (make test-top).
 
 4. Corner cases
 ===============
