@@ -26,6 +26,10 @@ alc_core_crc.sv
 alc_core_fetch.sv
 alc_core_ctrl.sv
 alc_core.sv
+alc_derm_ctrl.sv
+alc_derm_unpack.sv
+alc_derm_sum.sv
+alc_derm_depuncture.sv
 alc_derm.sv
 alc_enc_acc.sv
 alc_enc.sv

@@ -51,6 +51,7 @@ $(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK
 # dropped with a warning. The block was built at 512 couples from its own
 # config, the same value the top gives.
 ALC_SLICE_ONLY = alc_slice alc_core alc_core_ctrl alc_core_fetch alc_core_crc alc_crc alc_derm \
+                 alc_derm_ctrl alc_derm_unpack alc_derm_sum alc_derm_depuncture \
                  alc_enc alc_enc_acc alc_out alc_perm alc_siso alc_acs alc_ext
 override export VERILOG_FILES := $(filter-out $(patsubst %,$(ALC_HOME)/rtl/%.sv,$(ALC_SLICE_ONLY)),$(VERILOG_FILES))
 export SYNTH_SLANG_ARGS = -Wno-error=undefined-param-override

@@ -43,7 +43,9 @@ $(COV_DIR)/core/tb_core: $(wildcard rtl/*.sv rtl/*.svh dv/core/* dv/model/*) $(C
 COV_SLICE_COMMON := rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv
 COV_SLICE_C      := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c \
                     dv/slice/tb_slice_dpi.c
-COV_SLICE_derm   := $(COV_SLICE_COMMON) rtl/alc_derm.sv dv/slice/tb_derm.sv
+COV_SLICE_derm   := $(COV_SLICE_COMMON) rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv \
+                    rtl/alc_derm_sum.sv rtl/alc_derm_depuncture.sv rtl/alc_derm.sv \
+                    dv/slice/tb_derm.sv
 COV_SLICE_encout := $(COV_SLICE_COMMON) rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv \
                     rtl/alc_enc.sv rtl/alc_out.sv dv/slice/tb_encout.sv
 

@@ -8,7 +8,8 @@ test-slice:
 	@set -e; out=$(or $(BUILD),build)/slice; mkdir -p $$out; \
 	model="$$(ls dv/model/*.c | grep -v '_test\.c$$') dv/slice/tb_slice_dpi.c"; \
 	common="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv"; \
-	derm="$$common rtl/alc_derm.sv dv/slice/tb_derm.sv"; \
+	derm="$$common rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv rtl/alc_derm_sum.sv \
+	  rtl/alc_derm_depuncture.sv rtl/alc_derm.sv dv/slice/tb_derm.sv"; \
 	encout="$$common rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv rtl/alc_enc.sv \
 	  rtl/alc_out.sv dv/slice/tb_encout.sv"; \
 	for tb in derm encout; do \
