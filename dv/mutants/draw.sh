@@ -23,7 +23,9 @@ declare -A target=(
   [alc_jobq.sv]=test-ctrl [alc_jobq_cmpl.sv]=test-ctrl
   [alc_jobq_fetch.sv]=test-ctrl [alc_jobq_valid.sv]=test-ctrl
   [alc_gcd.sv]=test-ctrl [alc_rem.sv]=test-ctrl
-  [alc_derm.sv]=test-slice [alc_enc.sv]=test-slice [alc_enc_acc.sv]=test-slice
+  [alc_derm.sv]=test-slice [alc_derm_ctrl.sv]=test-slice [alc_derm_unpack.sv]=test-slice
+  [alc_derm_sum.sv]=test-slice [alc_derm_depuncture.sv]=test-slice
+  [alc_enc.sv]=test-slice [alc_enc_acc.sv]=test-slice
   [alc_out.sv]=test-slice [alc_crc.sv]=test-slice
 )
 

@@ -57,18 +57,18 @@ module row17_written
     first_q <= 1'b0;
     if (!rst_ni) begin
       written_q <= '0;
-    end else if (4'(u_derm.state_q) == StIdle && load_valid_i) begin
+    end else if (4'(u_derm.u_ctrl.state_q) == StIdle && load_valid_i) begin
       written_q <= '0;
-    end else if (4'(u_derm.state_q) == StDiv) begin
-      written_q[u_derm.step_q] <= 1'b1;
+    end else if (4'(u_derm.u_ctrl.state_q) == StDiv) begin
+      written_q[u_derm.u_ctrl.step_q] <= 1'b1;
     end
   end
 
   always_comb if (first_q) assume (!rst_ni);
 
 `ifdef ROW17_COVER
-  always_comb if (!first_q) cover (4'(u_derm.state_q) == StMul && u_derm.quot_q != '0);
+  always_comb if (!first_q) cover (4'(u_derm.u_ctrl.state_q) == StMul && u_derm.u_ctrl.quot_q != '0);
 `else
-  always_comb if (!first_q && 4'(u_derm.state_q) == StMul) assert (written_q == '1);
+  always_comb if (!first_q && 4'(u_derm.u_ctrl.state_q) == StMul) assert (written_q == '1);
 `endif
 endmodule

@@ -16,7 +16,8 @@ export TMPDIR=/tmp
 
 rm -rf "$out"
 mkdir -p "$out/gold" "$out/gate"
-for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm.sv alc_assert.svh; do
+for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_ctrl.sv alc_derm_unpack.sv alc_derm_sum.sv \
+  alc_derm_depuncture.sv alc_derm.sv alc_assert.svh; do
   cp "$root/rtl/$file" "$out/gold/"
   cp "$root/rtl/$file" "$out/gate/"
 done
@@ -37,7 +38,7 @@ FILE=$out/gate/$(basename "$file") LINE=$line OLD=$old NEW=$new perl -e '
   open(my $outf, ">", $ENV{FILE}) or die;
   print $outf @lines;
   close $outf;'
-diff "$out/gold/alc_derm.sv" "$out/gate/alc_derm.sv" || true
+diff "$out/gold/$(basename "$file")" "$out/gate/$(basename "$file")" || true
 
 # ----------------------------------------------------------------------------
 # Proofs
@@ -53,7 +54,7 @@ timeout 900 sby -f row17_written.sby > sby.log 2>&1 || true
 grep -E 'Failed to prove|DONE' eqy.log sby.log | sed 's/ [0-9:]* \[/ [/'
 
 open=$(grep -c 'Failed to prove equivalence of partition' eqy.log || true)
-if [[ $open -eq 1 ]] && grep -qE 'Failed to prove equivalence of partition alc_derm\.values_step$' eqy.log &&
+if [[ $open -eq 1 ]] && grep -qE 'Failed to prove equivalence of partition alc_derm\.u_ctrl\.values_step$' eqy.log &&
    [[ $(grep -c 'DONE (PASS' sby.log) -eq 2 ]]; then
   echo "PASS mutants-equiv: row 17 is equivalent"
 else
