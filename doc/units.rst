@@ -7,9 +7,10 @@ Allalin-CTC unit interfaces
 
 alc_top instances one alc_csr, one alc_jobq, one alc_dma and NUM_CORES
 alc_slice wrappers. Each alc_slice contains alc_derm, alc_core, alc_enc_acc,
-alc_enc and alc_out. alc_core contains alc_siso and one alc_perm. alc_siso
-contains three alc_acs (forward, acquisition, backward) and alc_ext. alc_enc
-contains its own alc_perm.
+alc_enc and alc_out. alc_derm contains alc_derm_ctrl, alc_derm_unpack,
+alc_derm_sum and alc_derm_depuncture (section 9). alc_core contains alc_siso
+and one alc_perm. alc_siso contains three alc_acs (forward, acquisition,
+backward) and alc_ext. alc_enc contains its own alc_perm.
 
 .. code-block:: text
 
@@ -20,6 +21,10 @@ contains its own alc_perm.
    |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
    `-- alc_slice [c]
        |-- alc_derm ------- LLR fetch and unpack into the LOADING half
+       |   |-- alc_derm_ctrl
+       |   |-- alc_derm_unpack
+       |   |-- alc_derm_sum
+       |   `-- alc_derm_depuncture
        |-- alc_core ------- halves, input, extrinsic and decision RAMs
        |   |-- alc_perm
        |   `-- alc_siso --- window schedule, window, boundary and head RAMs
@@ -511,3 +516,60 @@ It keeps ``b = P0 j mod N`` with one conditional subtract per step and adds
 the Q term with a second, so the loop has two 11-bit adds and no multiplier.
 Its start value for an arbitrary position is formed by a shift-and-subtract
 reduction before valid_o rises.
+
+9. alc_derm
+===========
+
+alc_derm holds no logic of its own. It connects the four units listed below,
+each of which reads its job fields straight from load_ctx_i while alc_core
+holds the context.
+
+.. list-table:: alc_derm units
+   :header-rows: 1
+
+   * - unit
+     - contents
+   * - alc_derm_ctrl
+     - the job state machine, the set-up of the stream length (N / period, values per stream, beats, saturation limit) with one shared restoring divider, the read requests with at most four bursts in flight, and the completion status
+   * - alc_derm_unpack
+     - the two-beat ring buffer, the extraction of one row of six values of 4 to 8 bits per cycle, and the pass counters over chunks and replicas
+   * - alc_derm_sum
+     - the chunk accumulator RAM that sums the replicas, the LSB scale with rounding and saturation, and the row FIFO with its credits
+   * - alc_derm_depuncture
+     - the value window, the mask phase counter and the couple writes towards alc_core
+
+The units exchange the signals in the table below. A job ends once
+alc_derm_ctrl has no request or burst outstanding and no couple write is on
+the load port, and either every couple has been written or, after a halt,
+alc_derm_sum reports that every row in flight is gone.
+
+.. list-table:: alc_derm internal links
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - scan_o, start_o, run_o
+     - ctrl, the other units
+     - the set-up scans the mask, the job starts streaming, the job streams
+   * - halt_o
+     - ctrl, the other units
+     - a read error or an abort was seen. Outstanding bursts drain and their data are dropped.
+   * - values_o, beats_o, chunk_beats_o, limit_o
+     - ctrl, unpack and sum
+     - values and beats per replica stream, beats per chunk, largest magnitude that the scale does not saturate
+   * - need_o, phase_o
+     - depuncture, ctrl
+     - values transmitted at the mask phase, and the phase, which the set-up scan steps through
+   * - extract_o, pass_first_o, pass_final_o, pass_row_o, row_values_o
+     - unpack, sum
+     - one row of the chunk, from the first or the last replica pass
+   * - credit_o
+     - sum, unpack
+     - rows the FIFO can still take. A row of the last pass is extracted only with a credit.
+   * - row_valid_o, row_o, row_pop_i
+     - sum, depuncture
+     - scaled rows out of the FIFO
+   * - couples_done_o, load_we_o, drained_o
+     - depuncture and sum, ctrl
+     - every couple has been written, a couple write is on the load port, the accumulator, scale and FIFO hold no row and every credit is back

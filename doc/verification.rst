@@ -485,20 +485,20 @@ mutants-draw so that the table holds 30 rows. An enabled row must be
 killed. A waived row is run as well and reported, but does not fail the
 target.
 
-Row 17 sets quot_q to all ones instead of zero when alc_derm takes a job.
-It is waived because it is equivalent, and make mutants-equiv proves it on
-copies under build/mutants/equiv. eqy compares the original and the mutated
-alc_derm with every signal matched by name except quot_q. It proves 703 of
-the 704 partitions. The remaining partition (values_step, the term of the
-multiplication that reads quot_q) cannot be proved there, because its
-equivalence depends on the states the divider can reach and eqy treats the
-matched state_q and step_q as free inputs. An SBY proof
-(abc pdr, from reset) closes it: whenever alc_derm is in ST_MUL, the one
-state that reads quot_q, every quotient bit has been written in ST_DIV since
-the job was taken, so the value loaded in ST_IDLE is never read. A cover
-run shows that ST_MUL is reached with a nonzero quotient, so the assertion
-is not vacuous. The target fails unless eqy leaves only that partition open
-and both SBY tasks pass.
+Row 17 sets quot_q to all ones instead of zero when alc_derm_ctrl takes a
+job. It is waived because it is equivalent, and make mutants-equiv proves it
+on copies under build/mutants/equiv. eqy flattens the original and the
+mutated alc_derm and matches every signal by name except u_ctrl.quot_q. It
+proves 2,300 of the 2,301 partitions. The remaining partition
+(u_ctrl.values_step, the term of the multiplication that reads quot_q)
+cannot be proved there, because its equivalence depends on the states the
+divider can reach and eqy treats the matched state_q and step_q as free
+inputs. An SBY proof (abc pdr, from reset) closes it: whenever alc_derm_ctrl
+is in ST_MUL, the one state that reads quot_q, every quotient bit has been
+written in ST_DIV since the job was taken, so the value loaded in ST_IDLE is
+never read. A cover run shows that ST_MUL is reached with a nonzero
+quotient, so the assertion is not vacuous. The target fails unless eqy
+leaves only that partition open and both SBY tasks pass.
 
 The results of the table as merged are given below, as make mutants
 measured them. Rows 9, 35 and 36 left the table because their lines were
@@ -509,9 +509,11 @@ from and the two rows were run again. Later changes to alc_core,
 alc_core_ctrl, alc_enc and alc_enc_acc moved the lines of rows 5, 8, 11, 24,
 25 and 38, so their recorded lines were updated and the six rows were run
 again with dv/mutants/run.sh. The row lines were then moved to where
-dv/mutants/run.sh finds their text in the present RTL. The text of row 13
-occurs three times in alc_derm, so the row names the second occurrence, in
-the register block nearest to where it was drawn, and it was run again.
+dv/mutants/run.sh finds their text in the present RTL. When alc_derm was
+split into its units, rows 10, 17, 22, 23, 33 and 37 moved with their lines
+into alc_derm_ctrl and row 13 into alc_derm_unpack, the register block it
+was drawn from, with their text unchanged. The seven rows were run again
+with dv/mutants/run.sh.
 Every enabled row is killed. Of the 30 rows, 14 are in control logic and 16
 in datapath logic, one short of half in control, because two of the three
 rows that left after the merge were control rows and one of the three drawn
@@ -529,15 +531,15 @@ Row   Line                         Test          Status    Result
 6     alc_rem.sv:55                test-ctrl     enabled   killed
 7     alc_csr.sv:562               test-ctrl     enabled   killed
 8     alc_core_ctrl.sv:317         test-core     enabled   killed
-10    alc_derm.sv:824              test-slice    enabled   killed
+10    alc_derm_ctrl.sv:412         test-slice    enabled   killed
 11    alc_enc.sv:200               test-slice    enabled   killed
-13    alc_derm.sv:528              test-mutkill  enabled   killed
+13    alc_derm_unpack.sv:162       test-mutkill  enabled   killed
 15    alc_ext.sv:143               test-siso     enabled   killed
 16    alc_csr.sv:200               test-ctrl     enabled   killed
-17    alc_derm.sv:201              test-slice    waived    survived
+17    alc_derm_ctrl.sv:170         test-slice    waived    survived
 18    alc_jobq_fetch.sv:96         test-ctrl     enabled   killed
-22    alc_derm.sv:391              test-slice    enabled   killed
-23    alc_derm.sv:401              test-mutkill  enabled   killed
+22    alc_derm_ctrl.sv:366         test-slice    enabled   killed
+23    alc_derm_ctrl.sv:376         test-mutkill  enabled   killed
 24    alc_core.sv:440              test-core     enabled   killed
 25    alc_enc_acc.sv:184           test-slice    enabled   killed
 26    alc_jobq_fetch.sv:241        test-ctrl     enabled   killed
@@ -545,9 +547,9 @@ Row   Line                         Test          Status    Result
 28    alc_jobq_fetch.sv:98         test-ctrl     enabled   killed
 30    alc_perm.sv:66               test-core     enabled   killed
 32    alc_jobq_valid.sv:149        test-ctrl     enabled   killed
-33    alc_derm.sv:365              test-slice    enabled   killed
+33    alc_derm_ctrl.sv:340         test-slice    enabled   killed
 34    alc_jobq_valid.sv:178        test-ctrl     enabled   killed
-37    alc_derm.sv:394              test-slice    enabled   killed
+37    alc_derm_ctrl.sv:369         test-slice    enabled   killed
 38    alc_core_ctrl.sv:278         test-core     enabled   killed
 39    alc_core_fetch.sv:232        test-core     enabled   killed
 40    alc_jobq_valid.sv:359        test-ctrl     enabled   killed
