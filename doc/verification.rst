@@ -557,8 +557,11 @@ again with dv/mutants/run.sh. The row lines were then moved to where
 dv/mutants/run.sh finds their text in the present RTL. When alc_derm was
 split into its units, rows 10, 17, 22, 23, 33 and 37 moved with their lines
 into alc_derm_ctrl and row 13 into alc_derm_unpack, the register block it
-was drawn from, with their text unchanged. The seven rows were run again
-with dv/mutants/run.sh.
+was drawn from. Their text is unchanged, except that row 13 now inverts the
+port start_i of alc_derm_unpack, which is the same start signal under its
+port name. When alc_siso was split, row 1 stayed in alc_siso and row 3
+moved to alc_siso_fwd, where its register is named done_win_q. The moved
+rows were run again with dv/mutants/run.sh.
 Every enabled row is killed. Of the 30 rows, 14 are in control logic and 16
 in datapath logic, one short of half in control, because two of the three
 rows that left after the merge were control rows and one of the three drawn
@@ -568,9 +571,9 @@ left the table before its first run, because their lines were gone by then.
 ====  ===========================  ============  ========  ========
 Row   Line                         Test          Status    Result
 ====  ===========================  ============  ========  ========
-1     alc_siso.sv:578              test-siso     enabled   killed
+1     alc_siso.sv:294              test-siso     enabled   killed
 2     alc_jobq_fetch.sv:561        test-ctrl     enabled   killed
-3     alc_siso.sv:267              test-siso     enabled   killed
+3     alc_siso_fwd.sv:218          test-siso     enabled   killed
 4     alc_csr.sv:374               test-ctrl     enabled   killed
 5     alc_enc_acc.sv:238           test-slice    enabled   killed
 6     alc_rem.sv:55                test-ctrl     enabled   killed
@@ -578,7 +581,7 @@ Row   Line                         Test          Status    Result
 8     alc_core_ctrl.sv:317         test-core     enabled   killed
 10    alc_derm_ctrl.sv:412         test-slice    enabled   killed
 11    alc_enc.sv:200               test-slice    enabled   killed
-13    alc_derm_unpack.sv:162       test-mutkill  enabled   killed
+13    alc_derm_unpack.sv:158       test-mutkill  enabled   killed
 15    alc_ext.sv:143               test-siso     enabled   killed
 16    alc_csr.sv:200               test-ctrl     enabled   killed
 17    alc_derm_ctrl.sv:170         test-slice    waived    survived

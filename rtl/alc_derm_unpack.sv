@@ -57,10 +57,6 @@ module alc_derm_unpack
   localparam int unsigned RingPtrW = $clog2(RingWidth);
   localparam int unsigned PassValuesW = 9;
 
-  logic run_start;
-
-  assign run_start = start_i;
-
   // ==========================================================================
   // Unpacking
   // ==========================================================================
@@ -159,7 +155,7 @@ module alc_derm_unpack
       pass_row_q      <= '0;
       stream_values_q <= '0;
       stream_chunk_q  <= '0;
-    end else if (run_start) begin
+    end else if (start_i) begin
       slot_write_q <= 1'b0;
       ring_ptr_q <= '0;
       buf_count_q <= '0;
