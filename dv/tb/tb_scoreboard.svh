@@ -318,6 +318,10 @@ class tb_scoreboard;
         tb_error($sformatf("tag %0h replica %0d: %0d bytes read, expected %0d", job.tag, r,
                            job.llr_region[r].read_bytes, 16 * beats));
       end
+
+      // Skip the ID check for a stream of zero beats. A mask that transmits
+      // nothing gives one, and the block must issue no read for it.
+      if (beats == 0) continue;
       if (job.core >= 0) begin
         if (!core_read_id.exists(job.core)) begin
           foreach (core_read_id[c]) begin
