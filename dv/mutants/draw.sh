@@ -16,15 +16,20 @@ seed=alc-mutants
 
 declare -A target=(
   [alc_acs.sv]=test-siso [alc_ext.sv]=test-siso [alc_siso.sv]=test-siso
-  [alc_core.sv]=test-core [alc_core_ctrl.sv]=test-core
+  [alc_core.sv]=test-core [alc_core_crc.sv]=test-core [alc_core_ctrl.sv]=test-core
   [alc_core_fetch.sv]=test-core [alc_perm.sv]=test-core
   [alc_dma.sv]=test-dma [alc_dma_rd.sv]=test-dma [alc_dma_wr.sv]=test-dma
+  [alc_fifo.sv]=test-dma [alc_rr_arb.sv]=test-dma
   [alc_csr.sv]=test-ctrl [alc_csr_prof.sv]=test-ctrl [alc_csr_ring.sv]=test-ctrl
   [alc_jobq.sv]=test-ctrl [alc_jobq_cmpl.sv]=test-ctrl
   [alc_jobq_fetch.sv]=test-ctrl [alc_jobq_valid.sv]=test-ctrl
   [alc_gcd.sv]=test-ctrl [alc_rem.sv]=test-ctrl
   [alc_derm.sv]=test-slice [alc_enc.sv]=test-slice [alc_enc_acc.sv]=test-slice
   [alc_out.sv]=test-slice [alc_crc.sv]=test-slice
+  [alc_ram_1r1w.sv]=test-ram [alc_ram_1r1w_macro.sv]=test-ram
+  [alc_ram_1rw.sv]=test-ram [alc_ram_1rw_macro.sv]=test-ram
+  [alc_pkg.sv]=test-top [alc_rst_sync.sv]=test-top [alc_slice.sv]=test-top
+  [alc_top.sv]=test-top
 )
 
 # ----------------------------------------------------------------------------
@@ -116,25 +121,71 @@ if ($mode eq 'mutate') {
 }
 
 my $file = shift @ARGV;
-my ($in_body, $macro, $ifdef, $reset, $depth) = (0, 0, 0, 0, 0);
-while (my $line = <STDIN>) {
-  chomp $line;
-  my $n = $.;
+my @source = <STDIN>;
+chomp @source;
+
+# Functions that only set parameters run at elaboration and hold no logic.
+# A function is logic when a line outside every function and parameter, or
+# the body of a function that is logic, calls it. Package functions are
+# called from the modules, so they are all logic.
+my (%body, $open);
+for my $line (@source) {
+  my ($code) = $line =~ m{^(.*?)(?:\s*//.*)?$};
+  if ($code =~ /^\s*function\b.*?(\w+)\s*\(/) { $open = $1; $body{$open} = ''; next; }
+  if ($code =~ /^\s*endfunction\b/) { undef $open; next; }
+  $body{$open} .= "$code\n" if defined $open;
+}
+my %logic;
+my $package = grep { /^\s*package\b/ } @source;
+%logic = map { $_ => 1 } keys %body if $package;
+my $outside = '';
+undef $open;
+for my $line (@source) {
+  my ($code) = $line =~ m{^(.*?)(?:\s*//.*)?$};
+  if ($code =~ /^\s*function\b/) { $open = 1; next; }
+  if ($code =~ /^\s*endfunction\b/) { undef $open; next; }
+  $outside .= "$code\n" unless $open || $code =~ /^\s*(?:localparam|parameter)\b/;
+}
+my $grown = 1;
+while ($grown) {
+  $grown = 0;
+  my $calls = join '', $outside, map { $body{$_} } grep { $logic{$_} } keys %body;
+  for my $name (grep { !$logic{$_} } keys %body) {
+    if ($calls =~ /\b\Q$name\E\s*\(/) { $logic{$name} = 1; $grown = 1; }
+  }
+}
+
+my ($in_body, $macro, $reset, $depth, $function) = (0, 0, 0, 0, '');
+my @cond;
+for my $index (0 .. $#source) {
+  my $line = $source[$index];
+  my $n = $index + 1;
   my ($code) = $line =~ m{^(.*?)(?:\s*//.*)?$};
 
-  # module body only
-  if ($code =~ /^\s*module\b/) { $in_body = 0; next; }
-  if (!$in_body) { $in_body = 1 if $code =~ /^\s*\)\s*;/; next; }
+  # module body or package function only
+  if ($code =~ /^\s*function\b.*?(\w+)\s*\(/) { $function = $1; next; }
+  if ($code =~ /^\s*endfunction\b/) { $function = ''; next; }
+  if ($package) { next unless $function; }
+  else {
+    if ($code =~ /^\s*module\b/) { $in_body = 0; next; }
+    if (!$in_body) { $in_body = 1 if $code =~ /^\s*\)\s*;/; next; }
+  }
+  next if $function && !$logic{$function};
 
-  # macros and conditional compilation
-  if ($code =~ /^\s*`(ifdef|ifndef)\b/) { $ifdef++; next; }
-  if ($code =~ /^\s*`endif\b/) { $ifdef-- if $ifdef; next; }
+  # Conditional compilation. Only code left out of synthesis is skipped,
+  # and both branches of a build option such as ALC_ASAP7_MACROS are logic.
+  if ($code =~ /^\s*`(ifdef|ifndef)\s+(\w+)/) { push @cond, [$1, $2, 0]; next; }
+  if ($code =~ /^\s*`else\b/) { $cond[-1][2] = 1 if @cond; next; }
+  if ($code =~ /^\s*`endif\b/) { pop @cond; next; }
   if ($macro > 0 || $code =~ /^\s*`/) {
     $macro += (() = $code =~ /\(/g) - (() = $code =~ /\)/g);
     $macro = 0 if $macro < 0;
     next;
   }
-  next if $ifdef;
+  next if grep { $_->[1] eq 'SYNTHESIS' && (($_->[0] eq 'ifndef') != $_->[2]) } @cond;
+
+  # generate conditions are elaboration choices
+  next if $code =~ /\bif\b.*\bbegin\s*:\s*g_\w+/;
 
   # reset branches
   my $in_reset = $reset;
@@ -172,12 +223,36 @@ while (my $line = <STDIN>) {
 PERL
 
 # ----------------------------------------------------------------------------
+# Options
+# ----------------------------------------------------------------------------
+
+# With -f, every row comes from the named file and takes the class that the
+# table holds fewer of (control on a tie), or the other class when the file
+# has no line of it left. With -l, the lines of logic of every file are
+# counted instead.
+only=
+count_only=0
+while getopts "f:l" opt; do
+  case $opt in
+    f) only=${OPTARG#rtl/} ;;
+    l) count_only=1 ;;
+    *) echo "usage: draw.sh [-l] [-f FILE] [ROWS]"; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+if [[ -n $only && -z ${target[$only]:-} ]]; then
+  echo "draw: rtl/$only has no test target in draw.sh"
+  exit 2
+fi
+
+# ----------------------------------------------------------------------------
 # Candidate lines
 # ----------------------------------------------------------------------------
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
+: > "$work/all"
 for file in $(printf '%s\n' "${!target[@]}" | sort); do
   if git cat-file -e "HEAD:rtl/$file" 2>/dev/null; then
     git show "HEAD:rtl/$file"
@@ -186,14 +261,23 @@ for file in $(printf '%s\n' "${!target[@]}" | sort); do
   fi | perl -e "$mutator" list "rtl/$file" >> "$work/all"
 done
 
+if ((count_only)); then
+  for file in $(printf '%s\n' "${!target[@]}" | sort); do
+    awk -F'\t' -v f="rtl/$file" '
+      $1 == f { n[$3]++ }
+      END { printf "%-26s %4d control %4d datapath\n", f, n["control"], n["datapath"] }' "$work/all"
+  done
+  exit 0
+fi
+
 # ----------------------------------------------------------------------------
 # Draw
 # ----------------------------------------------------------------------------
 
 # An empty table gets 30 rows. Later draws only append, and only when the
-# row count is given. Every unit's lines share one pool, so units are
-# weighted by their lines of logic, and tracked files are read from HEAD so
-# that the draw repeats.
+# row count is given. Without -f, every unit's lines share one pool, so
+# units are weighted by their lines of logic. Tracked files are read from
+# HEAD so that the draw repeats.
 
 if [[ -s $table ]] && grep -q '^[0-9]' "$table"; then
   if [[ $# -eq 0 ]]; then
@@ -219,15 +303,37 @@ fi
 awk -F'\t' '/^[0-9]/ { print $2 "\t" $4 }' "$table" > "$work/taken"
 
 pick() {
-  local class=$1 count=$2
-  awk -F'\t' -v c="$class" '$3 == c' "$work/all" \
+  local class=$1 count=$2 file=${3:-}
+  awk -F'\t' -v c="$class" -v f="$file" '$3 == c && (f == "" || $1 == f)' "$work/all" \
     | shuf --random-source=<(yes "$seed") \
     | awk -F'\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($1 "\t" $4) in taken)' "$work/taken" - \
     | awk -v count="$count" 'NR <= count'
 }
 
-control=$((rows / 2))
-{ pick control "$control"; pick datapath $((rows - control)); } > "$work/drawn"
+if [[ -z $only ]]; then
+  control=$((rows / 2))
+  { pick control "$control"; pick datapath $((rows - control)); } > "$work/drawn"
+else
+  : > "$work/drawn"
+  read -r control datapath < <(awk -F'\t' '/^[0-9]/ { split($8, f, ","); n[f[1]]++ }
+    END { print n["control"] + 0, n["datapath"] + 0 }' "$table")
+  for ((row = 0; row < rows; row++)); do
+    first=control second=datapath
+    if ((datapath < control)); then
+      first=datapath second=control
+    fi
+    drawn=$(pick "$first" 1 "rtl/$only")
+    [[ -n $drawn ]] || drawn=$(pick "$second" 1 "rtl/$only")
+    [[ -n $drawn ]] || break
+    echo "$drawn" >> "$work/drawn"
+    cut -f1,4 <<< "$drawn" >> "$work/taken"
+    if [[ $(cut -f3 <<< "$drawn") == control ]]; then
+      control=$((control + 1))
+    else
+      datapath=$((datapath + 1))
+    fi
+  done
+fi
 
 id=$next_id
 while IFS=$'\t' read -r file line class text; do

@@ -197,7 +197,7 @@ run_row() {
 
 order() {
   case $1 in
-    test-core) echo 0 ;;
+    test-core | test-top) echo 0 ;;
     test-siso | test-dma) echo 1 ;;
     *) echo 2 ;;
   esac

@@ -8,9 +8,10 @@
 mutants:
 	bash dv/mutants/run.sh -j $${MUTANTS_JOBS:-2}
 
-# MUTANTS_ADD rows appended; an empty table gets 30
+# MUTANTS_ADD rows appended, from MUTANTS_FILE alone when it is set; an
+# empty table gets 30
 mutants-draw:
-	bash dv/mutants/draw.sh $(MUTANTS_ADD)
+	bash dv/mutants/draw.sh $(if $(MUTANTS_FILE),-f $(MUTANTS_FILE)) $(MUTANTS_ADD)
 
 # row 17, eqy and sby on copies under build/mutants/equiv
 mutants-equiv:
