@@ -166,9 +166,11 @@ apply_row() {
     print "$best\n";'
 }
 
+# The last field of a result is the row's time in seconds, copy included.
 run_row() {
-  local row=$1 id file line old new target status note dir result where applied
+  local row=$1 id file line old new target status note dir result where applied start
   IFS=$'\t' read -r id file line old new target status note <<< "$row"
+  start=$SECONDS
   dir=$out/$id
   where="$file:$line"
 
@@ -188,7 +190,8 @@ run_row() {
       esac
     fi
   fi
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$result" "$where" "$target" "$status"
+  printf '%s\t%s\t%s\t%s\t%s\t%d\n' "$id" "$result" "$where" "$target" "$status" \
+    $((SECONDS - start))
 }
 
 # ----------------------------------------------------------------------------
