@@ -7,18 +7,22 @@ set -uo pipefail
 
 bin=$1
 log=$2
+shift 2
 name=$(basename "$bin")
+report='^(\[[0-9]+\] )?(ERROR|FAIL)'
 
-timeout 300 stdbuf -oL "$bin" > "$log" 2>&1 &
+timeout "${RUN_FAST_SECONDS:-300}" stdbuf -oL "$bin" "$@" > "$log" 2>&1 &
 pid=$!
 
 # A report of ERROR or FAIL ends the run, because the testbench itself can
-# wait without a cycle bound after a hung case.
+# wait without a cycle bound after a hung case, or run on to its watchdog
+# after the first error. The top-level testbench puts the cycle in brackets
+# ahead of the report.
 while kill -0 "$pid" 2> /dev/null; do
-  if grep -qE '^(ERROR|FAIL)' "$log"; then
+  if grep -qE "$report" "$log"; then
     kill "$pid" 2> /dev/null
     wait "$pid"
-    grep -E '^(ERROR|FAIL)' "$log" | head -n 5
+    grep -E "$report" "$log" | head -n 5
     echo "FAIL $name"
     exit 1
   fi
@@ -27,10 +31,10 @@ done
 
 wait "$pid"
 rc=$?
-if ((rc == 0)) && grep -q '^PASS' "$log" && ! grep -qE '^(ERROR|FAIL)' "$log"; then
+if ((rc == 0)) && grep -q '^PASS' "$log" && ! grep -qE "$report" "$log"; then
   grep '^PASS' "$log"
   exit 0
 fi
-grep -E '^(ERROR|FAIL)' "$log" | head -n 5
+grep -E "$report" "$log" | head -n 5
 echo "FAIL $name: exit code $rc"
 exit 1
