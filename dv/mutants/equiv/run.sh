@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : equivalence proof of mutant row 17 (alc_derm quotient)
+# run.sh : equivalence proofs of the waived mutant rows
 # ============================================================================
 
 set -euo pipefail
@@ -10,43 +10,46 @@ here=$root/dv/mutants/equiv
 out=$root/build/mutants/equiv
 export TMPDIR=/tmp
 
-# ----------------------------------------------------------------------------
-# Gold and gate copies
-# ----------------------------------------------------------------------------
-
-rm -rf "$out"
-mkdir -p "$out/gold" "$out/gate"
-for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm.sv alc_assert.svh; do
-  cp "$root/rtl/$file" "$out/gold/"
-  cp "$root/rtl/$file" "$out/gate/"
-done
-
 # The row is applied the way dv/mutants/run.sh applies it, to the matching
 # line nearest the recorded one.
-IFS=$'\t' read -r _ file line old new _ < <(grep -P '^17\t' "$root/dv/mutants/mutants.tsv")
-FILE=$out/gate/$(basename "$file") LINE=$line OLD=$old NEW=$new perl -e '
-  my $norm = sub { my $t = shift; $t =~ s/^\s+|\s+$//g; $t =~ s/\s+/ /g; $t };
-  open(my $in, "<", $ENV{FILE}) or die;
-  my @lines = <$in>;
-  close $in;
-  my @hits = grep { $norm->($lines[$_ - 1]) eq $norm->($ENV{OLD}) } 1 .. @lines;
-  my ($best) = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
-  die "row 17: line gone\n" unless defined $best;
-  my ($indent) = $lines[$best - 1] =~ /^(\s*)/;
-  $lines[$best - 1] = "$indent$ENV{NEW}\n";
-  open(my $outf, ">", $ENV{FILE}) or die;
-  print $outf @lines;
-  close $outf;'
-diff "$out/gold/alc_derm.sv" "$out/gate/alc_derm.sv" || true
+apply_row() {
+  local id=$1 dir=$2 file line old new
+  IFS=$'\t' read -r _ file line old new _ < <(grep -P "^$id\t" "$root/dv/mutants/mutants.tsv")
+  ID=$id FILE=$dir/$(basename "$file") LINE=$line OLD=$old NEW=$new perl -e '
+    my $norm = sub { my $t = shift; $t =~ s/^\s+|\s+$//g; $t =~ s/\s+/ /g; $t };
+    open(my $in, "<", $ENV{FILE}) or die;
+    my @lines = <$in>;
+    close $in;
+    my @hits = grep { $norm->($lines[$_ - 1]) eq $norm->($ENV{OLD}) } 1 .. @lines;
+    my ($best) = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
+    die "row $ENV{ID}: line gone\n" unless defined $best;
+    my ($indent) = $lines[$best - 1] =~ /^(\s*)/;
+    $lines[$best - 1] = "$indent$ENV{NEW}\n";
+    open(my $outf, ">", $ENV{FILE}) or die;
+    print $outf @lines;
+    close $outf;'
+}
+
+rm -rf "$out"
+fail=0
 
 # ----------------------------------------------------------------------------
-# Proofs
+# Row 17, alc_derm quotient
 # ----------------------------------------------------------------------------
+
+row=$out/row17
+mkdir -p "$row/gold" "$row/gate"
+for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm.sv alc_assert.svh; do
+  cp "$root/rtl/$file" "$row/gold/"
+  cp "$root/rtl/$file" "$row/gate/"
+done
+apply_row 17 "$row/gate"
+diff "$row/gold/alc_derm.sv" "$row/gate/alc_derm.sv" || true
 
 # eqy proves every partition but the one of values_step, the term that
 # reads quot_q, whose equivalence depends on the reachable states of the
 # divider. The sby proof closes it.
-cd "$out"
+cd "$row"
 cp "$here/row17.eqy" "$here/row17_written.sv" "$here/row17_written.sby" .
 timeout 1800 eqy -f -j 2 row17.eqy > eqy.log 2>&1 || true
 timeout 900 sby -f row17_written.sby > sby.log 2>&1 || true
@@ -58,5 +61,40 @@ if [[ $open -eq 1 ]] && grep -qE 'Failed to prove equivalence of partition alc_d
   echo "PASS mutants-equiv: row 17 is equivalent"
 else
   echo "FAIL mutants-equiv: row 17 not proved equivalent"
-  exit 1
+  fail=1
 fi
+
+# ----------------------------------------------------------------------------
+# Row 60, alc_acs shared-term tie-off
+# ----------------------------------------------------------------------------
+
+# The whole alc_siso hierarchy is compared, with the RAM wrappers kept as
+# black boxes. The mutated tie-off drives par_o only in the alc_acs
+# instances built without SHARE_TERMS, and alc_siso leaves that port open
+# there, so the par_o nets are left unmatched and every other partition must
+# be proved.
+row=$out/row60
+mkdir -p "$row/gold" "$row/gate"
+cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gold/"
+cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gate/"
+apply_row 60 "$row/gate"
+diff "$row/gold/alc_acs.sv" "$row/gate/alc_acs.sv" || true
+
+cd "$row"
+units=$(cd gold && ls alc_*.sv | grep -v -e '^alc_pkg\.sv$' -e '_macro\.sv$')
+for side in gold gate; do
+  printf '[%s]\nread_slang -D SYNTHESIS --blackboxed-module alc_ram_1r1w --blackboxed-module alc_ram_1rw -I %s %s --top alc_siso\nprep -top alc_siso\n\n' \
+    "$side" "$side" "$side/alc_pkg.sv $(sed "s|^|$side/|" <<< "$units" | tr '\n' ' ')"
+done > row60.eqy
+cat "$here/row60.eqy" >> row60.eqy
+timeout 3600 eqy -f -j 2 row60.eqy > eqy.log 2>&1 || true
+grep -E 'Failed to prove|DONE' eqy.log | sed 's/ [0-9:]* \[/ [/'
+
+if grep -q 'DONE (PASS' eqy.log && ! grep -q 'Failed to prove' eqy.log; then
+  echo "PASS mutants-equiv: row 60 is equivalent"
+else
+  echo "FAIL mutants-equiv: row 60 not proved equivalent"
+  fail=1
+fi
+
+exit $fail
