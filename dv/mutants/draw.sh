@@ -36,9 +36,11 @@ declare -A target=(
 # Line filter and operators
 # ----------------------------------------------------------------------------
 
-# A line of logic lies in a module body, outside port lists, declarations,
-# assertion macros, conditional-compilation blocks, loop headers, parameter
-# overrides and reset branches, and at least one operator applies to it.
+# A line of logic lies in a module body or a package function, outside port
+# lists, declarations, assertion macros, simulation-only blocks, generate
+# conditions, loop headers, parameter overrides, reset branches and
+# functions that only set parameters, and at least one operator applies to
+# it.
 # It is a control line when it is an if or case condition, or when the
 # signal it assigns (or, on a continuation line, any signal it reads) names
 # a state, handshake, counter or enable in control_re. Every other line is
