@@ -400,10 +400,10 @@ The run was shortened in the ways below. None of them drops a check.
   directory. A copy differs from the work tree in one RTL line, so nearly
   every object file comes from the cache, whether make test or an earlier
   copy compiled it.
-* make mutants runs the rows of the slowest target (test-core) first. A
-  target that passed in make test, with no file of rtl, dv or the Makefile
-  changed since, takes that pass as its baseline. Any other target is run
-  once on an unchanged copy, as before.
+* make mutants runs the rows of the slowest targets (test-core, test-top
+  and test-mutkill-top) first. A target that passed in make test, with no
+  file of rtl, dv or the Makefile changed since, takes that pass as its
+  baseline. Any other target is run once on an unchanged copy, as before.
 
 The unit testbenches of ctrl, dma, core and slice are still built twice,
 once by their own test target and once with coverage, because their
@@ -478,29 +478,173 @@ on a loaded machine their bounded runs take more than 400 s (dma_rd_short
 8. Mutants
 ==========
 
-Every row of dv/mutants/mutants.tsv names one line of RTL, its replacement
-and the test target that must fail. A row whose line no longer exists or no
-longer builds leaves the table, and new rows are drawn with make
-mutants-draw so that the table holds 30 rows. An enabled row must be
-killed. A waived row is run as well and reported, but does not fail the
-target.
+Every row of dv/mutants/mutants.tsv is a deliberate test bug. It names one
+line of RTL, its replacement and the test target that must fail once the
+replacement is applied to a copy of rtl/ and dv/ under build/mutants. The
+product RTL is never changed. An enabled row must be killed, which means
+that its target fails for a reason other than a build error or a wall-clock
+time-out. The cycle watchdog of a testbench counts as a kill. A waived row
+is run and reported as well, but does not fail make mutants.
+
+8.1 Drawing rows
+----------------
+
+dv/mutants/draw.sh draws the rows, and make mutants-draw runs it. A line of
+logic lies in a module body or in a function of alc_pkg, and at least one
+of the operators below applies to it. Ports, declarations, assertion
+macros, loop headers, parameter overrides, generate conditions, reset
+branches, simulation-only blocks (ifndef SYNTHESIS) and functions that only
+set parameters hold no line of logic. Both branches of the ALC_ASAP7_MACROS
+option of the RAM wrappers do, because the macro branch is the one that is
+taped out. A line is a control line when it is an if or case condition, or
+when the signal it assigns names a state, handshake, counter or enable.
+Every other line is a datapath line.
+
+The operators are listed below. A row tries them in this order, starting
+at step ((id - 1) mod 8) + 1 and wrapping around, and takes the first that
+applies.
+
+====  ======================
+Step  Operator
+====  ======================
+1     swap == and !=
+2     swap && and ||
+3     swap < and <=
+4     swap + and -
+5     flip a constant bit
+6     invert a condition
+7     drop a term
+8     off-by-one on a bound
+====  ======================
+
+The candidate lines are shuffled by shuf from a fixed random source, and
+tracked RTL files are read from HEAD, so a draw can be repeated. A draw
+without a file takes its rows from the lines of every file, half of them
+from each class. With MUTANTS_FILE set, it takes them from that file alone,
+and each row takes the class that the table holds fewer of (control on a
+tie), or the other class when the file has no line of it left. A line that
+is already in the table is not drawn again. The table follows these rules:
+
+* Every file with a line of logic holds at least one row, and every such
+  file of more than 300 lines holds at least two.
+* The rows are half control and half datapath.
+* New rows are committed before they are first run.
+* A row leaves the table only when it no longer builds or its line is gone,
+  and later draws only add rows.
+
+Rows 41 to 60 were drawn one file at a time, in the order below. alc_acs
+was drawn a second time at the end, so that the table holds as many
+control as datapath rows.
+
+.. code-block:: text
+
+   make mutants-draw MUTANTS_FILE=rtl/alc_acs.sv       MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_csr_prof.sv  MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_csr_ring.sv  MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_dma_wr.sv    MUTANTS_ADD=2
+   make mutants-draw MUTANTS_FILE=rtl/alc_fifo.sv      MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_gcd.sv       MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_jobq.sv      MUTANTS_ADD=2
+   make mutants-draw MUTANTS_FILE=rtl/alc_jobq_cmpl.sv MUTANTS_ADD=2
+   make mutants-draw MUTANTS_FILE=rtl/alc_pkg.sv       MUTANTS_ADD=2
+   make mutants-draw MUTANTS_FILE=rtl/alc_ram_1r1w.sv  MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_ram_1rw.sv   MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_rr_arb.sv    MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_rst_sync.sv  MUTANTS_ADD=1
+   make mutants-draw MUTANTS_FILE=rtl/alc_top.sv       MUTANTS_ADD=2
+   make mutants-draw MUTANTS_FILE=rtl/alc_acs.sv       MUTANTS_ADD=1
+
+The rows of every RTL file are given below, with its lines of logic as
+bash dv/mutants/draw.sh -l counts them, the rows that the rules require and
+the test of its area in the target map of draw.sh. alc_dma only connects
+its read and write halves, and the macro wrappers only pick an ASAP7 macro
+by shape, so these three files hold no line of logic.
+
+=====================  =====  =======  ========  ====  ========  ==========
+File                   Lines  Control  Datapath  Rows  Required  Test
+=====================  =====  =======  ========  ====  ========  ==========
+alc_acs.sv               297        8        13     2         1  test-siso
+alc_core.sv              636       26         8     1         2  test-core
+alc_core_crc.sv          286       33        12     0         1  test-core
+alc_core_ctrl.sv         469       75         8     2         2  test-core
+alc_core_fetch.sv        330       35        18     1         2  test-core
+alc_crc.sv                84        6         3     0         1  test-slice
+alc_csr.sv               720       61        43     3         2  test-ctrl
+alc_csr_prof.sv          163       15         3     1         1  test-ctrl
+alc_csr_ring.sv          161       12         6     1         1  test-ctrl
+alc_derm.sv              889      113        63     7         2  test-slice
+alc_dma.sv               141        0         0     0         0  test-dma
+alc_dma_rd.sv            606       62        13     1         2  test-dma
+alc_dma_wr.sv            328       23         4     2         2  test-dma
+alc_enc.sv               493       42        14     1         2  test-slice
+alc_enc_acc.sv           259       12        10     2         1  test-slice
+alc_ext.sv               254       11         7     1         1  test-siso
+alc_fifo.sv               65        8         2     1         1  test-dma
+alc_gcd.sv                76       15         4     1         1  test-ctrl
+alc_jobq.sv              413       25         9     2         2  test-ctrl
+alc_jobq_cmpl.sv         305       24         8     2         2  test-ctrl
+alc_jobq_fetch.sv        611       71        33     4         2  test-ctrl
+alc_jobq_valid.sv        580       81        41     3         2  test-ctrl
+alc_out.sv               609       75        27     0         2  test-slice
+alc_perm.sv              296       19        12     1         1  test-core
+alc_pkg.sv               678        4         8     2         2  test-top
+alc_ram_1r1w.sv          210        6         4     1         1  test-ram
+alc_ram_1r1w_macro.sv     67        0         0     0         0  test-ram
+alc_ram_1rw.sv           164        4         2     1         1  test-ram
+alc_ram_1rw_macro.sv      64        0         0     0         0  test-ram
+alc_rem.sv                91       10         3     1         1  test-ctrl
+alc_rr_arb.sv             54        5         5     1         1  test-dma
+alc_rst_sync.sv           32        0         1     1         1  test-top
+alc_siso.sv              834      114        21     2         2  test-siso
+alc_slice.sv             450       21         8     0         2  test-top
+alc_top.sv               413       20         0     2         2  test-top
+=====================  =====  =======  ========  ====  ========  ==========
+
+The 50 rows are 25 control and 25 datapath rows. Eight files hold fewer
+rows than the rules require, because they were being split or changed when
+rows 41 to 60 were drawn: alc_core, alc_core_crc, alc_core_fetch, alc_crc,
+alc_dma_rd, alc_enc, alc_out and alc_slice. They need ten more rows, five
+of each class, to be drawn with MUTANTS_FILE in the same way.
+
+Two targets exist for mutant rows alone. test-mutkill builds the slice
+testbenches of test-slice and stops each run at its first error.
+test-mutkill-top builds the 2-core testbench of test-top and runs its
+2-core tests in list order. Each run stops at its first error, and the
+target stops at the first failing test.
+
+8.2 Waived rows
+---------------
+
+At most two rows may be waived, and each must be proved equivalent. make
+mutants-equiv proves both waived rows on copies under build/mutants/equiv
+and fails unless every proof passes.
 
 Row 17 sets quot_q to all ones instead of zero when alc_derm takes a job.
-It is waived because it is equivalent, and make mutants-equiv proves it on
-copies under build/mutants/equiv. eqy compares the original and the mutated
-alc_derm with every signal matched by name except quot_q. It proves 703 of
-the 704 partitions. The remaining partition (values_step, the term of the
-multiplication that reads quot_q) cannot be proved there, because its
-equivalence depends on the states the divider can reach and eqy treats the
-matched state_q and step_q as free inputs. An SBY proof
-(abc pdr, from reset) closes it: whenever alc_derm is in ST_MUL, the one
-state that reads quot_q, every quotient bit has been written in ST_DIV since
-the job was taken, so the value loaded in ST_IDLE is never read. A cover
-run shows that ST_MUL is reached with a nonzero quotient, so the assertion
-is not vacuous. The target fails unless eqy leaves only that partition open
-and both SBY tasks pass.
+eqy compares the original and the mutated alc_derm with every signal
+matched by name except quot_q. It proves 703 of the 704 partitions. The
+remaining partition (values_step, the term of the multiplication that reads
+quot_q) cannot be proved there, because its equivalence depends on the
+states the divider can reach and eqy treats the matched state_q and step_q
+as free inputs. An SBY proof (abc pdr, from reset) closes it: whenever
+alc_derm is in ST_MUL, the one state that reads quot_q, every quotient bit
+has been written in ST_DIV since the job was taken, so the value loaded in
+ST_IDLE is never read. A cover run shows that ST_MUL is reached with a
+nonzero quotient, so the assertion is not vacuous. The proof passes only
+when eqy leaves only that partition open and both SBY tasks pass.
 
-The results of the table as merged are given below, as make mutants
+Row 60 sets par_o of alc_acs to all ones instead of zero in the branch
+built without SHARE_TERMS. alc_siso connects par_o only on its backward
+unit, which is built with SHARE_TERMS, and leaves the port open on the
+forward and acquisition units. eqy compares the original and the mutated
+alc_siso, with every RTL file read and the RAM wrappers kept as black
+boxes, and leaves the par_o nets unmatched. The proof passes only when eqy
+proves every other partition (3,963 partitions, 8 minutes with one job on
+the shared machine).
+
+8.3 Results
+-----------
+
+The results of rows 1 to 40 as merged are given below, as make mutants
 measured them. Rows 9, 35 and 36 left the table because their lines were
 gone after the merge, and rows 38 to 40 were drawn in their place. Rows 11
 and 17 matched a reset assignment nearer their recorded line after the
@@ -512,11 +656,8 @@ again with dv/mutants/run.sh. The row lines were then moved to where
 dv/mutants/run.sh finds their text in the present RTL. The text of row 13
 occurs three times in alc_derm, so the row names the second occurrence, in
 the register block nearest to where it was drawn, and it was run again.
-Every enabled row is killed. Of the 30 rows, 14 are in control logic and 16
-in datapath logic, one short of half in control, because two of the three
-rows that left after the merge were control rows and one of the three drawn
-in their place. Rows 12, 14, 19, 20, 21, 29 and 31 of the first draw had
-left the table before its first run, because their lines were gone by then.
+Rows 12, 14, 19, 20, 21, 29 and 31 of the first draw had left the table
+before its first run, because their lines were gone by then.
 
 ====  ===========================  ============  ========  ========
 Row   Line                         Test          Status    Result
@@ -552,6 +693,67 @@ Row   Line                         Test          Status    Result
 39    alc_core_fetch.sv:232        test-core     enabled   killed
 40    alc_jobq_valid.sv:359        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
+
+Rows 41 to 60 were committed before their first run and then run with
+bash dv/mutants/run.sh -j 3 and their ids, the script that make mutants
+runs. Their results and times are given below. A row's time covers its
+copy, build and test, and the rows ran three at once on the 8-core machine
+beside a layout run and other builds (load average about 20), so the
+figures are above those of an idle machine. The baselines of the six
+targets ran first and filled the compiler cache, which took 536 s for
+test-top from an empty cache and 95 s for test-mutkill-top after it.
+
+====  ===========================  ================  ========  ========  ========
+Row   Line                         Test              Status    Result    Time (s)
+====  ===========================  ================  ========  ========  ========
+41    alc_acs.sv:54                test-siso         enabled   killed          43
+42    alc_csr_prof.sv:79           test-ctrl         enabled   killed           9
+43    alc_csr_ring.sv:71           test-ctrl         enabled   killed          18
+44    alc_dma_wr.sv:213            test-dma          enabled   survived        24
+45    alc_dma_wr.sv:155            test-dma          enabled   killed         110
+46    alc_fifo.sv:36               test-dma          enabled   killed          74
+47    alc_gcd.sv:45                test-ctrl         enabled   killed         307
+48    alc_jobq.sv:344              test-ctrl         enabled   killed         298
+49    alc_jobq.sv:343              test-ctrl         enabled   killed          41
+50    alc_jobq_cmpl.sv:134         test-ctrl         enabled   killed         311
+51    alc_jobq_cmpl.sv:135         test-ctrl         enabled   killed         247
+52    alc_pkg.sv:382               test-top          enabled   killed         374
+53    alc_pkg.sv:585               test-siso         enabled   killed          15
+54    alc_ram_1r1w.sv:121          test-ram          enabled   killed          38
+55    alc_ram_1rw.sv:124           test-ram          enabled   killed          16
+56    alc_rr_arb.sv:32             test-dma          enabled   killed         110
+57    alc_rst_sync.sv:22           test-mutkill-top  enabled   killed          21
+58    alc_top.sv:136               test-top          enabled   killed         291
+59    alc_top.sv:131               test-top          enabled   killed         609
+60    alc_acs.sv:193               test-siso         waived    survived        13
+====  ===========================  ================  ========  ========  ========
+
+Three of the new rows needed more than the test of their area.
+
+* Row 53 inverts the comparison that finds the largest a-priori term in
+  alc_apr_vector, so the vector is normalized to its smallest term and the
+  clip at -217 no longer applies. It survived test-top (520 s), because a
+  decoded frame reaches the clip only with saturated extrinsics, whose
+  results hide the difference. The function is called only by alc_acs, so
+  the row names test-siso, whose random steps drive saturated and random
+  a-priori values against the reference and kill it.
+* Row 57 holds the synchronized reset low for ever. Under test-top every
+  test reported the missing handshakes from cycle 12 on but ran to its
+  watchdog, and the target hit the 1,200 s wall-clock limit, which is no
+  kill. The row names test-mutkill-top, which stops at the first error.
+* Row 44 drops the client's wr_valid from the W push of alc_dma_wr. It
+  survives test-dma and is not waived. A burst starts only when the client
+  offers its first beat, and the client port of alc_dma requires the rest
+  to follow without a gap, so the term is redundant for every client that
+  keeps to the port. A test would have to break the port rules to kill it.
+  Both equivalent rows of the draw (44 and 60) cannot be waived within the
+  limit of two, so make mutants fails on row 44.
+
+Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
+of the top testbench that no bus valid or ready is high in or just after
+reset. The check fires at cycle 0 in 16 of the 41 tests, while the units
+still hold their random initial state, so the kill rests on the seeds of
+those tests.
 
 9. Job-queue proofs
 ===================
