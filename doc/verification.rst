@@ -638,8 +638,9 @@ unit, which is built with SHARE_TERMS, and leaves the port open on the
 forward and acquisition units. eqy compares the original and the mutated
 alc_siso, with every RTL file read and the RAM wrappers kept as black
 boxes, and leaves the par_o nets unmatched. The proof passes only when eqy
-proves every other partition (3,963 partitions, 8 minutes with one job on
-the shared machine).
+proves every other partition. make mutants-equiv proved 3,963 partitions
+there in about 5 minutes with two jobs, and both rows in about 8 minutes,
+on the shared machine.
 
 8.3 Results
 -----------
