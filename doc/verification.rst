@@ -702,7 +702,9 @@ copy, build and test, and the rows ran three at once on the 8-core machine
 beside a layout run and other builds (load average about 20), so the
 figures are above those of an idle machine. The baselines of the six
 targets ran first and filled the compiler cache, which took 536 s for
-test-top from an empty cache and 95 s for test-mutkill-top after it.
+test-top from an empty cache and 95 s for test-mutkill-top after it. Rows
+53 and 57 were run again, two at once, after their tests were changed, and
+their times are those of that run.
 
 ====  ===========================  ================  ========  ========  ========
 Row   Line                         Test              Status    Result    Time (s)
