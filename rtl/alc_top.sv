@@ -78,7 +78,6 @@ module alc_top
   // ==========================================================================
 
   logic rst_n;
-  logic bus_rst_n;
 
   alc_rst_sync #(
     .STAGES(2)
@@ -88,23 +87,11 @@ module alc_top
     .rst_no(rst_n)
   );
 
-  // The boundary handshakes take their gate from a synchronizer of their
-  // own, which releases in the same cycle as rst_n. rst_n reaches every flop
-  // of the design, and its buffer tree would otherwise lie on the path to
-  // each gated output.
-  alc_rst_sync #(
-    .STAGES(2)
-  ) u_bus_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(bus_rst_n)
-  );
-
   // ==========================================================================
   // Bus handshakes held off during reset
   // ==========================================================================
 
-  // Every valid and ready crossing the boundary is gated with a copy of the
+  // Every valid and ready crossing the boundary is gated with the
   // synchronized reset, so no transfer completes while any unit is in reset
   // or in the two cycles after rst_ni rises.
   logic axil_awvalid;
@@ -128,27 +115,27 @@ module alc_top
   logic axi_rvalid;
   logic axi_rready;
 
-  assign axil_awvalid     = s_axil_awvalid_i && bus_rst_n;
-  assign s_axil_awready_o = axil_awready && bus_rst_n;
-  assign axil_wvalid      = s_axil_wvalid_i && bus_rst_n;
-  assign s_axil_wready_o  = axil_wready && bus_rst_n;
-  assign s_axil_bvalid_o  = axil_bvalid && bus_rst_n;
-  assign axil_bready      = s_axil_bready_i && bus_rst_n;
-  assign axil_arvalid     = s_axil_arvalid_i && bus_rst_n;
-  assign s_axil_arready_o = axil_arready && bus_rst_n;
-  assign s_axil_rvalid_o  = axil_rvalid && bus_rst_n;
-  assign axil_rready      = s_axil_rready_i && bus_rst_n;
+  assign axil_awvalid     = s_axil_awvalid_i && rst_n;
+  assign s_axil_awready_o = axil_awready && rst_n;
+  assign axil_wvalid      = s_axil_wvalid_i && rst_n;
+  assign s_axil_wready_o  = axil_wready && rst_n;
+  assign s_axil_bvalid_o  = axil_bvalid && rst_n;
+  assign axil_bready      = s_axil_bready_i && rst_n;
+  assign axil_arvalid     = s_axil_arvalid_i && rst_n;
+  assign s_axil_arready_o = axil_arready && rst_n;
+  assign s_axil_rvalid_o  = axil_rvalid && rst_n;
+  assign axil_rready      = s_axil_rready_i && rst_n;
 
-  assign m_axi_awvalid_o  = axi_awvalid && bus_rst_n;
-  assign axi_awready      = m_axi_awready_i && bus_rst_n;
-  assign m_axi_wvalid_o   = axi_wvalid && bus_rst_n;
-  assign axi_wready       = m_axi_wready_i && bus_rst_n;
-  assign axi_bvalid       = m_axi_bvalid_i && bus_rst_n;
-  assign m_axi_bready_o   = axi_bready && bus_rst_n;
-  assign m_axi_arvalid_o  = axi_arvalid && bus_rst_n;
-  assign axi_arready      = m_axi_arready_i && bus_rst_n;
-  assign axi_rvalid       = m_axi_rvalid_i && bus_rst_n;
-  assign m_axi_rready_o   = axi_rready && bus_rst_n;
+  assign m_axi_awvalid_o  = axi_awvalid && rst_n;
+  assign axi_awready      = m_axi_awready_i && rst_n;
+  assign m_axi_wvalid_o   = axi_wvalid && rst_n;
+  assign axi_wready       = m_axi_wready_i && rst_n;
+  assign axi_bvalid       = m_axi_bvalid_i && rst_n;
+  assign m_axi_bready_o   = axi_bready && rst_n;
+  assign m_axi_arvalid_o  = axi_arvalid && rst_n;
+  assign axi_arready      = m_axi_arready_i && rst_n;
+  assign axi_rvalid       = m_axi_rvalid_i && rst_n;
+  assign m_axi_rready_o   = axi_rready && rst_n;
 
   // ==========================================================================
   // Registers and job queue
@@ -416,7 +403,6 @@ module alc_top
                         m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o})
   `ALC_ASSERT_HANDSHAKE(a_top_w_hold, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o
                         })
-  `ALC_ASSERT(a_top_bus_reset, bus_rst_n == rst_n)
   `ALC_ASSERT_IMPLY(a_top_ar_len, m_axi_arvalid_o, m_axi_arlen_o < 8'(ALC_MAX_BEATS))
   `ALC_ASSERT_IMPLY(a_top_aw_len, m_axi_awvalid_o, m_axi_awlen_o < 8'(ALC_MAX_BEATS))
   `ALC_ASSERT_IMPLY(a_top_ar_4k, m_axi_arvalid_o,

@@ -73,9 +73,9 @@ if {[llength $handshake_outputs] > 0} {
 # Reset
 # ----------------------------------------------------------------------------
 
-# At the top, rst_ni is asserted asynchronously and only reaches the two
-# reset synchronizers, whose own flops time the release. A block below the
-# top receives the synchronized reset at its rst_ni, so there the release is
+# At the top, rst_ni is asserted asynchronously and only reaches the reset
+# synchronizer, whose own flops time the release. A block below the top
+# receives the synchronized reset at its rst_ni, so there the release is
 # timed as a data input, with recovery and removal checks at every flop.
 if {[current_design] eq "alc_top"} {
   set_false_path -from [get_ports rst_ni]
