@@ -847,7 +847,7 @@ LLR_ADDR 0 to REPLICAS-1, DEC_ADDR, and CODE_ADDR when REENC_MODE is not 0.
      - CIRC_VALID bit ``N mod PERIOD`` is clear
    * - 0x1A
      - BAD_ADDRESS
-     - a used address is not 16-byte aligned or not below ``2^ADDR_WIDTH``
+     - a used address is not 16-byte aligned, or its stream does not end below ``2^ADDR_WIDTH``
 
 The permutation is accepted as a bijection in two cases. When N is a multiple
 of 4, ``gcd(P0, N/4)`` must be 1 and the four values
@@ -855,7 +855,30 @@ of 4, ``gcd(P0, N/4)`` must be 1 and the four values
 four Q values must be equal and ``gcd(P0, N)`` must be 1. Any other
 permutation is rejected, even one that happens to be a bijection.
 
-A rejected descriptor gets a record with its status and touches no core.
+The address check covers every byte of each used stream. A stream of ``L``
+beats at address ``A`` is rejected when ``A + 16 L`` is above
+``2^ADDR_WIDTH``, so a stream whose last byte is at ``2^ADDR_WIDTH - 1`` is
+accepted. The lengths follow the layouts of section 7 and are listed below,
+where ``T`` is the number of transmitted values of a job, the sum over
+couples ``k = 0 .. N-1`` and the six streams ``s`` of bit ``k mod PERIOD`` of
+PATTERN ``s`` of the job's mask.
+
+.. list-table:: Stream lengths for the address check
+   :header-rows: 1
+
+   * - stream
+     - beats of 16 bytes
+   * - LLR_ADDR r, for every r below REPLICAS
+     - ``ceil(T * LLR_WIDTH / 128)``
+   * - DEC_ADDR
+     - ``ceil(2N / 128)``
+   * - CODE_ADDR, REENC_MODE 1
+     - ``ceil(6N / 128)``
+   * - CODE_ADDR, REENC_MODE 2
+     - ``ceil(T / 128)``
+
+A stream of zero beats is checked by its start address alone. A rejected
+descriptor gets a record with its status and touches no core.
 
 9.2 Outcomes
 ------------
@@ -984,8 +1007,8 @@ The outcomes where requests meet on one resource are listed below.
      - records are written in the order they reach the job queue, not in descriptor order
    * - jobs whose buffers overlap in memory
      - undefined, so software keeps buffers apart
-   * - a stream that starts below ``2^ADDR_WIDTH`` and runs past it
-     - validation checks only the start address, so the stream continues at address 0 and the record still reports its status. Software places every buffer wholly below ``2^ADDR_WIDTH``.
+   * - a used stream that starts below ``2^ADDR_WIDTH`` and runs past it
+     - the descriptor is rejected with BAD_ADDRESS and touches no core (section 9.1)
 
 11. Throughput
 ==============
