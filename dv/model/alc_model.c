@@ -440,17 +440,30 @@ static int perm_accepted(const alc_profile_t *prof, uint32_t n) {
   return gcd_u32(prof->p0, n) == 1;
 }
 
-static int addr_bad(uint64_t addr, int addr_width) {
+static int transmitted_count(const alc_ctx_t *ctx);
+
+/* start and end of a stream of 16-byte beats */
+static int addr_bad(uint64_t addr, uint64_t beats, int addr_width) {
   if ((addr & 0xFu) != 0) {
     return 1;
   }
-  return addr_width < 64 && (addr >> addr_width) != 0;
+  if (addr_width >= 64) {
+    return 0;
+  }
+  return (addr >> addr_width) != 0 ||
+         addr + beats * ALC_BEAT_BYTES > (1ull << addr_width);
 }
+
+static uint64_t ceil_beats(uint64_t bits) { return (bits + 127) / 128; }
 
 int alc_validate(alc_ctx_t *ctx, int max_couples) {
   const alc_profile_t *prof = &ctx->prof;
   const alc_desc_t    *desc = &ctx->desc;
   uint32_t             r;
+  uint64_t             values;
+  uint64_t             llr_beats;
+  uint64_t             dec_beats;
+  uint64_t             code_beats;
 
   ctx->max_couples = max_couples;
 
@@ -488,13 +501,21 @@ int alc_validate(alc_ctx_t *ctx, int max_couples) {
   if (((prof->circ_valid >> (desc->n % prof->period)) & 1u) == 0) {
     return ALC_ST_BAD_CIRCULATION;
   }
+
+  /* stream lengths in beats, the mask is valid here */
+  values     = (uint64_t)transmitted_count(ctx);
+  llr_beats  = ceil_beats(values * desc->llr_width);
+  dec_beats  = ceil_beats(2 * (uint64_t)desc->n);
+  code_beats = (desc->reenc_mode == ALC_REENC_MOTHER) ? ceil_beats(6 * (uint64_t)desc->n) :
+                                                        ceil_beats(values);
   for (r = 0; r < desc->replicas; r++) {
-    if (addr_bad(desc->llr_addr[r], ctx->addr_width)) {
+    if (addr_bad(desc->llr_addr[r], llr_beats, ctx->addr_width)) {
       return ALC_ST_BAD_ADDRESS;
     }
   }
-  if (addr_bad(desc->dec_addr, ctx->addr_width) ||
-      (desc->reenc_mode != ALC_REENC_OFF && addr_bad(desc->code_addr, ctx->addr_width))) {
+  if (addr_bad(desc->dec_addr, dec_beats, ctx->addr_width) ||
+      (desc->reenc_mode != ALC_REENC_OFF &&
+       addr_bad(desc->code_addr, code_beats, ctx->addr_width))) {
     return ALC_ST_BAD_ADDRESS;
   }
   return ALC_ST_OK;

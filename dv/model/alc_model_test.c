@@ -330,6 +330,66 @@ static int validate_with(alc_ctx_t *ctx, int n, int max_couples) {
   return alc_validate(ctx, max_couples);
 }
 
+/* T of the specification, counted from the mask bits */
+static uint64_t spec_values(const alc_ctx_t *ctx) {
+  uint32_t period = ctx->prof.mask_period[ctx->desc.mask];
+  uint64_t count  = 0;
+  uint32_t k;
+  int      s;
+  for (k = 0; k < ctx->desc.n; k++) {
+    for (s = 0; s < ALC_NUM_STREAMS; s++) {
+      count += (ctx->prof.mask_bits[ctx->desc.mask][s] >> (k % period)) & 1u;
+    }
+  }
+  return count;
+}
+
+/* Each used stream placed to end exactly at 2^40, then one beat higher. */
+static void test_stream_ends(alc_ctx_t *ctx, int reenc_mode) {
+  const uint64_t top = 1ull << 40;
+  uint64_t       values;
+  uint64_t       llr_bytes;
+  uint64_t       dec_bytes;
+  uint64_t       code_bytes;
+  int            r;
+
+  dvbrcs_job(ctx, 752, 1, 6);
+  ctx->desc.replicas   = ALC_MAX_REPLICAS;
+  ctx->desc.llr_width  = 5;
+  ctx->desc.reenc_mode = (uint32_t)reenc_mode;
+  values               = spec_values(ctx);
+  llr_bytes            = (values * 5 + 127) / 128 * 16;
+  dec_bytes            = (2 * 752 + 127) / 128 * 16;
+  code_bytes = (reenc_mode == ALC_REENC_MOTHER) ? (6 * 752 + 127) / 128 * 16 :
+                                                   (values + 127) / 128 * 16;
+  for (r = 0; r < ALC_MAX_REPLICAS; r++) {
+    ctx->desc.llr_addr[r] = top - llr_bytes;
+  }
+  ctx->desc.dec_addr  = top - dec_bytes;
+  ctx->desc.code_addr = top - code_bytes;
+  CHECK(alc_validate(ctx, 2048) == ALC_ST_OK, "mode %d: every stream ends at the top",
+        reenc_mode);
+  for (r = 0; r < ALC_MAX_REPLICAS; r++) {
+    ctx->desc.llr_addr[r] += 16;
+    CHECK(alc_validate(ctx, 2048) == ALC_ST_BAD_ADDRESS, "mode %d: replica %d past the top",
+          reenc_mode, r);
+    ctx->desc.replicas = (uint32_t)r;
+    CHECK(r == 0 || alc_validate(ctx, 2048) == ALC_ST_OK, "mode %d: replica %d unused",
+          reenc_mode, r);
+    ctx->desc.replicas = ALC_MAX_REPLICAS;
+    ctx->desc.llr_addr[r] -= 16;
+  }
+  ctx->desc.dec_addr += 16;
+  CHECK(alc_validate(ctx, 2048) == ALC_ST_BAD_ADDRESS, "mode %d: decisions past the top",
+        reenc_mode);
+  ctx->desc.dec_addr -= 16;
+  ctx->desc.code_addr += 16;
+  CHECK(alc_validate(ctx, 2048) == ALC_ST_BAD_ADDRESS, "mode %d: codeword past the top",
+        reenc_mode);
+  ctx->desc.reenc_mode = ALC_REENC_OFF;
+  CHECK(alc_validate(ctx, 2048) == ALC_ST_OK, "mode %d: codeword unused", reenc_mode);
+}
+
 static void test_validation(void) {
   alc_ctx_t *ctx = alc_new();
   int        status;
@@ -407,6 +467,10 @@ static void test_validation(void) {
   CHECK(alc_validate(ctx, 2048) == ALC_ST_BAD_ADDRESS, "code address above 2^40");
   ctx->desc.reenc_mode = ALC_REENC_OFF;
   CHECK(alc_validate(ctx, 2048) == ALC_ST_OK, "code address ignored when off");
+
+  /* stream ends at the top of the address space */
+  test_stream_ends(ctx, ALC_REENC_MOTHER);
+  test_stream_ends(ctx, ALC_REENC_PUNCTURE);
 
   /* first failing check wins */
   dvbrcs_job(ctx, 750, 6, 0);
