@@ -175,8 +175,11 @@ fields of err_event_i are defined only in a cycle with valid or with
 irq_event_i.cwrite_err, and they can be unknown after reset.
 
 alc_jobq takes a reference in the same cycle it sees the profile enabled,
-before it reads any table word, and drops it when the profile's words have
-been copied into the job's own context (or the descriptor is rejected).
+before it reads any table word, and drops it after its last table read,
+when the profile's words have been copied into the job's own context (or the
+descriptor is rejected). The patterns of the job's mask are read twice, the
+second time to count the values before phase N mod PERIOD for the stream
+lengths of validation.
 A take and a disable in the same cycle leave the profile disabled with the
 reference held. alc_jobq holds at most one reference at any time, because it
 validates one descriptor at a time and drops the reference before the next

@@ -120,6 +120,8 @@ Bit-exact extrinsics and decisions        smoke, random, memstress, full, core s
 Noiseless codeword in one iteration       noiseless, core small (noiseless jobs)
 Prologue, window and metric carry         core small, core large, tb_siso
 Descriptor validation, every cause        reject, ctrl reject
+Streams that end at the top of the        ctrl addrend
+address space, and one beat past it
 Rings, doorbells and priority             random, ctrl ring0, ctrl prio
 Ping-pong halves of every core            pingpong, every tb_core run (overlap count)
 Early stop by CRC, stability or either    core crc, core small (stable jobs),
@@ -544,13 +546,13 @@ Row   Line                         Test          Status    Result
 27    alc_dma_rd.sv:237            test-dma      enabled   killed
 28    alc_jobq_fetch.sv:98         test-ctrl     enabled   killed
 30    alc_perm.sv:66               test-core     enabled   killed
-32    alc_jobq_valid.sv:149        test-ctrl     enabled   killed
+32    alc_jobq_valid.sv:158        test-ctrl     enabled   killed
 33    alc_derm.sv:365              test-slice    enabled   killed
-34    alc_jobq_valid.sv:178        test-ctrl     enabled   killed
+34    alc_jobq_valid.sv:197        test-ctrl     enabled   killed
 37    alc_derm.sv:394              test-slice    enabled   killed
 38    alc_core_ctrl.sv:278         test-core     enabled   killed
 39    alc_core_fetch.sv:232        test-core     enabled   killed
-40    alc_jobq_valid.sv:359        test-ctrl     enabled   killed
+40    alc_jobq_valid.sv:608        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
 
 9. Job-queue proofs

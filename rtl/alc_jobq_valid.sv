@@ -54,18 +54,21 @@ module alc_jobq_valid
   // Profile words in read order
   // ==========================================================================
 
-  localparam int unsigned StepCode = 0;
-  localparam int unsigned StepP0 = 1;
-  localparam int unsigned StepQ0 = 2;
-  localparam int unsigned StepCrcPoly = 6;
-  localparam int unsigned StepCrcInit = 7;
-  localparam int unsigned StepCrcLen = 8;
-  localparam int unsigned StepCircValid = 9;
-  localparam int unsigned StepScale0 = 10;
-  localparam int unsigned StepMaskPer = 14;
+  // The mask period is read first, so that N mod period is known when the
+  // patterns are read for the second time.
+  localparam int unsigned StepMaskPer = 0;
+  localparam int unsigned StepCode = 1;
+  localparam int unsigned StepP0 = 2;
+  localparam int unsigned StepQ0 = 3;
+  localparam int unsigned StepCrcPoly = 7;
+  localparam int unsigned StepCrcInit = 8;
+  localparam int unsigned StepCrcLen = 9;
+  localparam int unsigned StepCircValid = 10;
+  localparam int unsigned StepScale0 = 11;
   localparam int unsigned StepPattern0 = 15;
   localparam int unsigned StepCircRow = 21;
-  localparam int unsigned NumSteps = 22;
+  localparam int unsigned StepHead0 = 22;
+  localparam int unsigned NumSteps = 28;
   localparam int unsigned StepWidth = $clog2(NumSteps + 1);
 
   localparam int unsigned MaskWordStride = int'(ALC_PROF_MASK_STRIDE) >> 2;
@@ -84,18 +87,22 @@ module alc_jobq_valid
     logic [6:0] word;
     logic [6:0] mask_base;
     mask_base = 7'(ALC_PROF_MASK0 >> 2) + 7'(MaskWordStride) * 7'(mask);
-    if (step < StepWidth'(StepCrcPoly)) begin
-      word = 7'(ALC_PROF_CODE >> 2) + 7'(step);
+    if (step == StepWidth'(StepMaskPer)) begin
+      word = mask_base;
+    end else if (step < StepWidth'(StepCrcPoly)) begin
+      word = 7'(ALC_PROF_CODE >> 2) + 7'(step - StepWidth'(StepCode));
     end else if (step < StepWidth'(StepCircValid)) begin
       word = 7'(ALC_PROF_CRC_POLY >> 2) + 7'(step - StepWidth'(StepCrcPoly));
     end else if (step == StepWidth'(StepCircValid)) begin
       word = 7'(ALC_PROF_CIRC_VALID >> 2);
-    end else if (step < StepWidth'(StepMaskPer)) begin
+    end else if (step < StepWidth'(StepPattern0)) begin
       word = 7'(ALC_PROF_SCALE0 >> 2) + 7'(step - StepWidth'(StepScale0));
     end else if (step < StepWidth'(StepCircRow)) begin
-      word = mask_base + 7'(step - StepWidth'(StepMaskPer));
-    end else begin
+      word = mask_base + 7'(step - StepWidth'(StepPattern0)) + 7'd1;
+    end else if (step == StepWidth'(StepCircRow)) begin
       word = 7'(ALC_PROF_CIRC_ROW0 >> 2) + 7'(row);
+    end else begin
+      word = mask_base + 7'(step - StepWidth'(StepHead0)) + 7'd1;
     end
     return word;
   endfunction
@@ -131,6 +138,8 @@ module alc_jobq_valid
   logic         [     StepWidth-1:0] ret_step_q;
   logic         [               6:0] circ_valid_q;
   alc_status_e                       status_q;
+  logic                              desc_take;
+  logic                              read_done;
 
   // ==========================================================================
   // Checks on the descriptor alone
@@ -154,10 +163,14 @@ module alc_jobq_valid
   // Address checks
   // ==========================================================================
 
+  localparam int unsigned MaxValues = ALC_NUM_STREAMS * MAX_COUPLES;
+  localparam int unsigned SpanWidth = $clog2((ALC_LLR_W * MaxValues + ALC_DATA_W - 1) / ALC_DATA_W);
+
   alc_desc_t                              beat_view;
   logic      [NumAddrs-1:0][AddrBits-1:0] beat_addrs;
   logic      [NumAddrs-1:0]               beat_addr_used;
   logic                                   beat_addr_bad;
+  logic      [NumAddrs-1:0]               beat_top;
 
   // The beat is repeated across a whole descriptor, so each address field
   // can be named in place and is valid in the beat that carries it.
@@ -171,6 +184,12 @@ module alc_jobq_valid
     beat_addr_used[ALC_MAX_REPLICAS] = 1'b1;
     beat_addrs[ALC_MAX_REPLICAS+1] = beat_view.code_addr;
     beat_addr_used[ALC_MAX_REPLICAS+1] = (ctx_q.reenc_mode != ALC_REENC_OFF);
+
+    // No stream is longer than 2^SpanWidth beats, so only a stream that
+    // starts in the last block of that size below the top can run past it.
+    for (int unsigned index = 0; index < NumAddrs; index++) begin
+      beat_top[index] = &beat_addrs[index][ADDR_WIDTH-1:4+SpanWidth];
+    end
 
     beat_addr_bad = 1'b0;
     for (int unsigned index = 0; index < NumAddrs; index++) begin
@@ -249,6 +268,238 @@ module alc_jobq_valid
   );
 
   // ==========================================================================
+  // Stream ends
+  // ==========================================================================
+
+  localparam int unsigned ValuesWidth = $clog2(MaxValues + 1);
+  localparam int unsigned BitsWidth = $clog2(ALC_LLR_W * MaxValues + 1);
+  localparam int unsigned CountWidth = $clog2(ALC_NUM_STREAMS * ALC_MASK_LEN + 1);
+  localparam int unsigned LaneWidth = $clog2(ALC_MASK_LEN + 1);
+  localparam int unsigned EndStepWidth = $clog2(ValueWidth + 1);
+
+  typedef enum logic [2:0] {
+    E_IDLE,
+    E_DIVIDE,
+    E_PATTERNS,
+    E_MULTIPLY,
+    E_SUM,
+    E_WIDTH,
+    E_CHECK,
+    E_DONE
+  } end_state_e;
+
+  // lanes below count, so every lane for a count of ALC_MASK_LEN or more
+  function automatic logic [ALC_MASK_LEN-1:0] low_lanes(input logic [ALC_PERIOD_W-1:0] count);
+    logic [ALC_MASK_LEN-1:0] lanes;
+    for (int unsigned lane = 0; lane < ALC_MASK_LEN; lane++) begin
+      lanes[lane] = (ALC_PERIOD_W'(lane) < count);
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic [LaneWidth-1:0] lane_count(input logic [ALC_MASK_LEN-1:0] lanes);
+    logic [LaneWidth-1:0] count;
+    count = '0;
+    for (int unsigned lane = 0; lane < ALC_MASK_LEN; lane++) begin
+      count = count + LaneWidth'(lanes[lane]);
+    end
+    return count;
+  endfunction
+
+  end_state_e                    end_state_q;
+  logic       [EndStepWidth-1:0] end_step_q;
+  logic       [  ValueWidth-1:0] quot_q;
+  logic       [ALC_PERIOD_W-1:0] part_q;
+  logic       [  CountWidth-1:0] full_count_q;
+  logic       [  CountWidth-1:0] head_count_q;
+  logic       [ ValuesWidth-1:0] values_q;
+  logic       [ ValuesWidth-1:0] code_bits_q;
+  logic       [   BitsWidth-1:0] llr_bits_q;
+  logic       [    NumAddrs-1:0] top_q;
+  logic                          end_bad_q;
+
+  logic       [EndStepWidth-1:0] end_index;
+  logic                          div_start;
+  logic       [  ALC_PERIOD_W:0] div_shifted;
+  logic                          div_fits;
+  logic                          full_take;
+  logic                          head_pass;
+  logic                          head_take;
+  logic       [   LaneWidth-1:0] lane_ones;
+  logic       [   LaneWidth-1:0] lane_ones_q;
+  logic                          full_add_q;
+  logic                          head_add_q;
+  logic       [  ValueWidth-1:0] n_bits;
+  logic       [ ValuesWidth-1:0] values_sum;
+  logic       [ ValuesWidth-1:0] six_n;
+  logic       [             2:0] span_index;
+  logic                          span_used;
+  logic       [   SpanWidth-1:0] span_base;
+  logic       [   BitsWidth-1:0] span_bits;
+  logic       [     SpanWidth:0] span_end;
+
+  assign end_index = end_step_q - 1'b1;
+  assign div_start = ret_take && (ret_step_q == StepWidth'(StepMaskPer));
+  assign full_take = ret_take && (ret_step_q >= StepWidth'(StepPattern0)) &&
+                     (ret_step_q < StepWidth'(StepCircRow));
+  assign head_pass = (ret_step_q >= StepWidth'(StepHead0));
+  assign head_take = ret_take && head_pass;
+
+  // N by the mask period, one quotient bit per cycle
+  assign n_bits = ValueWidth'(ctx_q.n_couples);
+  assign div_shifted = {part_q, n_bits[end_index]};
+  assign div_fits = (div_shifted >= {1'b0, ctx_q.mask.period});
+
+  // The patterns are read twice and share one count, the lanes of a whole
+  // period first and then the lanes before N mod period. The count is
+  // registered before it is added, because the word comes from the profile RAM.
+  assign lane_ones = lane_count(prof_rd_data_i & low_lanes(head_pass ? part_q : ctx_q.mask.period));
+
+  assign values_sum = values_q + ValuesWidth'(head_count_q);
+  assign six_n = ValuesWidth'({ctx_q.n_couples, 2'b0}) + ValuesWidth'({ctx_q.n_couples, 1'b0});
+
+  // one used stream per step, the code stream first
+  always_comb begin
+    span_index = 3'(end_index);
+    if (span_index < 3'(ALC_MAX_REPLICAS)) begin
+      span_used = (span_index < ctx_q.replicas);
+      span_base = ctx_q.llr_addr[2'(span_index)][4+:SpanWidth];
+      span_bits = llr_bits_q;
+    end else if (span_index == 3'(ALC_MAX_REPLICAS)) begin
+      span_used = 1'b1;
+      span_base = ctx_q.dec_addr[4+:SpanWidth];
+      span_bits = BitsWidth'({ctx_q.n_couples, 1'b0});
+    end else begin
+      span_used = (ctx_q.reenc_mode != ALC_REENC_OFF);
+      span_base = ctx_q.code_addr[4+:SpanWidth];
+      span_bits = BitsWidth'(code_bits_q);
+    end
+    span_end = (SpanWidth + 1)'(span_base) + (SpanWidth + 1)'(span_bits >> 7) +
+               (SpanWidth + 1)'(span_bits[6:0] != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_state_q <= E_IDLE;
+      end_step_q  <= '0;
+      full_add_q  <= 1'b0;
+      head_add_q  <= 1'b0;
+    end else if (desc_take) begin
+      end_state_q <= E_IDLE;
+      full_add_q  <= 1'b0;
+      head_add_q  <= 1'b0;
+    end else begin
+      full_add_q <= full_take;
+      head_add_q <= head_take;
+
+      unique case (end_state_q)
+        E_IDLE: begin
+          if (div_start) begin
+            end_step_q  <= EndStepWidth'(ValueWidth);
+            end_state_q <= E_DIVIDE;
+          end
+        end
+
+        E_DIVIDE: begin
+          end_step_q <= end_step_q - 1'b1;
+          if (end_step_q == EndStepWidth'(1)) begin
+            end_state_q <= E_PATTERNS;
+          end
+        end
+
+        E_PATTERNS: begin
+          if (read_done) begin
+            end_step_q  <= EndStepWidth'(CountWidth);
+            end_state_q <= E_MULTIPLY;
+          end
+        end
+
+        E_MULTIPLY: begin
+          end_step_q <= end_step_q - 1'b1;
+          if (end_step_q == EndStepWidth'(1)) begin
+            end_state_q <= E_SUM;
+          end
+        end
+
+        E_SUM: begin
+          end_step_q  <= EndStepWidth'($bits(ctx_q.llr_width));
+          end_state_q <= E_WIDTH;
+        end
+
+        E_WIDTH: begin
+          end_step_q <= end_step_q - 1'b1;
+          if (end_step_q == EndStepWidth'(1)) begin
+            end_step_q  <= EndStepWidth'(NumAddrs);
+            end_state_q <= E_CHECK;
+          end
+        end
+
+        // the addresses are complete once the last address beat is in
+        E_CHECK: begin
+          if (addrs_done_q) begin
+            end_step_q <= end_step_q - 1'b1;
+            if (end_step_q == EndStepWidth'(1)) begin
+              end_state_q <= E_DONE;
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // the quotient, counts and lengths are payload behind end_state_q
+  always_ff @(posedge clk_i) begin
+    if (div_start) begin
+      part_q       <= '0;
+      full_count_q <= '0;
+      head_count_q <= '0;
+    end else if (end_state_q == E_DIVIDE) begin
+      part_q <= div_fits ? ALC_PERIOD_W'(div_shifted - {1'b0, ctx_q.mask.period}) :
+                           ALC_PERIOD_W'(div_shifted);
+      quot_q <= {quot_q[ValueWidth-2:0], div_fits};
+    end
+
+    // transmitted values per period and before phase N mod period
+    lane_ones_q <= lane_ones;
+    if (full_add_q) begin
+      full_count_q <= full_count_q + CountWidth'(lane_ones_q);
+    end
+    if (head_add_q) begin
+      head_count_q <= head_count_q + CountWidth'(lane_ones_q);
+    end
+
+    // quotient times values per period, then the values before the phase
+    if (read_done) begin
+      values_q <= '0;
+    end else if (end_state_q == E_MULTIPLY) begin
+      values_q <= (values_q << 1) +
+        (full_count_q[$clog2(CountWidth)'(end_index)] ? ValuesWidth'(quot_q) : '0);
+    end else if (end_state_q == E_SUM) begin
+      values_q <= values_sum;
+    end
+
+    if (end_state_q == E_SUM) begin
+      code_bits_q <= (ctx_q.reenc_mode == ALC_REENC_MOTHER) ? six_n : values_sum;
+      llr_bits_q  <= '0;
+      end_bad_q   <= 1'b0;
+    end
+
+    // values times LLR width, one width bit per cycle
+    if (end_state_q == E_WIDTH) begin
+      llr_bits_q <= (llr_bits_q << 1) +
+                    (ctx_q.llr_width[2'(end_index)] ? BitsWidth'(values_q) : '0);
+    end
+
+    if ((end_state_q == E_CHECK) && addrs_done_q && span_used && top_q[span_index] &&
+        (span_end > (SpanWidth + 1)'(1 << SpanWidth))) begin
+      end_bad_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
 
@@ -324,7 +575,7 @@ module alc_jobq_valid
       verdict = ALC_ST_BAD_PERMUTATION;
     end else if (circ_bad) begin
       verdict = ALC_ST_BAD_CIRCULATION;
-    end else if (static_q.addr_bad) begin
+    end else if (static_q.addr_bad || end_bad_q) begin
       verdict = ALC_ST_BAD_ADDRESS;
     end else begin
       verdict = ALC_ST_OK;
@@ -335,12 +586,10 @@ module alc_jobq_valid
   // Sequencer
   // ==========================================================================
 
-  logic              desc_take;
   logic              entry_enabled;
   logic              entry_reject;
   alc_status_e       entry_status;
   logic              req_fire;
-  logic              read_done;
   logic              verdict_ready;
   logic        [1:0] q_index;
   logic        [1:0] scale_index;
@@ -382,7 +631,8 @@ module alc_jobq_valid
   assign prof_rd_addr_o = {profile_q, step_word(req_step_q, mask_idx_q, rem_result[0])};
   assign req_fire = prof_rd_valid_o && prof_rd_ready_i;
   assign read_done = ret_take && (ret_step_q == StepWidth'(NumSteps - 1));
-  assign verdict_ready = (state_q == V_CHECK) && gcd_done && !gcd_busy && addrs_done_q;
+  assign verdict_ready = (state_q == V_CHECK) && gcd_done && !gcd_busy && addrs_done_q &&
+                         (end_state_q == E_DONE);
 
   // dropped once the last table word sits in the context
   assign prof_drop_o = read_done;
@@ -456,6 +706,14 @@ module alc_jobq_valid
       static_q.addr_bad <= static_q.addr_bad || beat_addr_bad;
     end
 
+    if (desc_beat_valid_i) begin
+      for (int unsigned index = 0; index < NumAddrs; index++) begin
+        if (desc_beat_index_i == addr_beat(index)) begin
+          top_q[index] <= beat_top[index];
+        end
+      end
+    end
+
     if (ret_take && (ret_step_q == StepWidth'(StepCircValid))) begin
       circ_valid_q <= prof_rd_data_i[6:0];
     end
@@ -493,7 +751,9 @@ module alc_jobq_valid
     end
 
     if (ret_take) begin
-      if (ret_step_q == StepWidth'(StepCode)) begin
+      if (ret_step_q == StepWidth'(StepMaskPer)) begin
+        ctx_q.mask.period <= prof_rd_data_i[ALC_PERIOD_W-1:0];
+      end else if (ret_step_q == StepWidth'(StepCode)) begin
         ctx_q.code <= alc_code_t'({
           prof_rd_data_i[2:0],
           prof_rd_data_i[7:4],
@@ -514,15 +774,14 @@ module alc_jobq_valid
       end else if (ret_step_q == StepWidth'(StepCrcLen)) begin
         ctx_q.crc.len <= prof_rd_data_i[ALC_CRC_LEN_W-1:0];
       end else if ((ret_step_q >= StepWidth'(StepScale0)) &&
-                   (ret_step_q < StepWidth'(StepMaskPer))) begin
+                   (ret_step_q < StepWidth'(StepPattern0))) begin
         for (int unsigned entry = 0; entry < 4; entry++) begin
           ctx_q.scale[{scale_index, 2'(entry)}] <= prof_rd_data_i[8*entry+:ALC_SCALE_W];
         end
-      end else if (ret_step_q == StepWidth'(StepMaskPer)) begin
-        ctx_q.mask.period <= prof_rd_data_i[ALC_PERIOD_W-1:0];
-      end else if (ret_step_q < StepWidth'(StepCircRow)) begin
+      end else if ((ret_step_q >= StepWidth'(StepPattern0)) &&
+                   (ret_step_q < StepWidth'(StepCircRow))) begin
         ctx_q.mask.pattern[pattern_index] <= prof_rd_data_i;
-      end else begin
+      end else if (ret_step_q == StepWidth'(StepCircRow)) begin
         for (int unsigned state = 0; state < ALC_NUM_STATES; state++) begin
           ctx_q.circ_row[state] <= prof_rd_data_i[3*state+:ALC_STATE_W];
         end
@@ -569,6 +828,8 @@ module alc_jobq_valid
   `ALC_ASSERT_IMPLY(a_valid_check_steps, state_q == V_CHECK, rems_ready)
   `ALC_ASSERT_IMPLY(a_valid_beat_after_take, desc_beat_valid_i, !desc_take)
   `ALC_ASSERT_IMPLY(a_valid_beat_address, desc_beat_valid_i, desc_beat_index_i != '0)
+  `ALC_ASSERT_IMPLY(a_valid_divide_first, full_take || head_take, end_state_q == E_PATTERNS)
+  `ALC_ASSERT_IMPLY(a_valid_ends_checked, verdict_ready, end_state_q == E_DONE)
 
   // the checks use none of these bits
   logic unused_bits;

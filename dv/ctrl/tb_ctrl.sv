@@ -499,8 +499,27 @@ module tb_ctrl;
       used = (r < 4) ? (r < desc.replicas) : ((r == 4) || (desc.reenc_mode != 0));
       addr = (r < 4) ? desc.llr_addr[r] : ((r == 4) ? desc.dec_addr : desc.code_addr);
       if (used && ((addr[3:0] != 0) || ((addr >> ADDR_WIDTH) != 0))) return 'h1A;
+      if (used && (addr + 16 * stream_beats(desc, prof, r) > (64'd1 << ADDR_WIDTH))) return 'h1A;
     end
     return 'h00;
+  endfunction
+
+  // stream length in beats: replicas 0 to 3, then decisions and codeword
+  function automatic longint unsigned stream_beats(alc_desc_t desc, profile_c prof, int stream);
+    /*verilator no_inline_task*/
+    longint unsigned values;
+    int unsigned     period;
+    values = 0;
+    period = prof.mask_period[desc.mask];
+    for (int unsigned k = 0; k < desc.n_couples; k++) begin
+      for (int s = 0; s < 6; s++) begin
+        values += prof.pattern[desc.mask][s][k%period];
+      end
+    end
+    if (stream < 4) return (values * desc.llr_width + 127) / 128;
+    if (stream == 4) return (2 * desc.n_couples + 127) / 128;
+    if (desc.reenc_mode == ALC_REENC_MOTHER) return (6 * desc.n_couples + 127) / 128;
+    return (values + 127) / 128;
   endfunction
 
   // the context a core must receive, compared on the fields the job uses
@@ -892,6 +911,7 @@ module tb_ctrl;
       "regs":     test_regs();
       "ring0":    test_ring0();
       "reject":   test_reject();
+      "addrend":  test_addrend();
       "profswap": test_profswap();
       "cfull":    test_cfull();
       "cwerr":    test_cwerr();

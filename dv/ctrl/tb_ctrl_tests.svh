@@ -368,7 +368,7 @@
     desc = base_desc(48, 0); desc.llr_addr[0] = 64'h100_0000_0000;
                                                               submit(0, desc, 0); hand.push_back('h1A);
     desc = base_desc(48, 0); desc.llr_addr[0] = 64'hFF_FFFF_FFF0;
-                                                              submit(0, desc, 0); hand.push_back('h00);
+                                                              submit(0, desc, 0); hand.push_back('h1A);
 
     // two causes at once, the earlier check names it
     desc = base_desc(47, 2);                                  submit(0, desc, 0); hand.push_back('h10);
@@ -397,6 +397,105 @@
     end
     wr(ring_reg(0, ALC_RING_PROD), sw_prod[0]);
     collect(hand.size());
+    check_all_done();
+  endtask
+
+  // ==========================================================================
+  // Streams that end at the top of the address space
+  // ==========================================================================
+
+  // Each used stream in turn ends on the last byte below 2^ADDR_WIDTH and then
+  // one beat higher, at every mask, N = 48 and 752 and every LLR width. The
+  // lengths are worked out here in closed form, apart from the reference.
+  task automatic test_addrend();
+    longint unsigned top;
+    top = 64'd1 << ADDR_WIDTH;
+    load_standard_profiles();
+    setup_cring(7);
+    setup_ring(0, 7);
+    core_delay = 20;
+
+    for (int unsigned mask = 0; mask < 6; mask++) begin
+      int          hand      [$];
+      int unsigned first_tag;
+      first_tag = tag_counter;
+      for (int unsigned stream = 0; stream < 6; stream++) begin
+        for (int unsigned big = 0; big < 2; big++) begin
+          alc_desc_t       desc;
+          longint unsigned values;
+          longint unsigned beats;
+          longint unsigned start;
+          int unsigned     n;
+          int unsigned     period;
+          int unsigned     per_period;
+          int unsigned     head;
+          n      = big ? 752 : 48;
+          desc   = base_desc(n, big);
+          period = profiles[big].mask_period[mask];
+          desc.mask      = 3'(mask);
+          desc.llr_width = 4'(4 + (stream + 3 * big + mask) % 5);
+          if (stream < 4) begin
+            desc.replicas = 3'($urandom_range(stream + 1, 4));
+          end
+          if (stream == 5) begin
+            desc.reenc_mode = (big != 0) ? ALC_REENC_MOTHER : ALC_REENC_PUNCTURE;
+          end
+
+          // T = (N div period) values per period plus those before N mod period
+          per_period = 0;
+          head       = 0;
+          for (int unsigned lane = 0; lane < period; lane++) begin
+            for (int s = 0; s < 6; s++) begin
+              per_period += profiles[big].pattern[mask][s][lane];
+              if (lane < n % period) head += profiles[big].pattern[mask][s][lane];
+            end
+          end
+          values = longint'(n / period) * per_period + head;
+          if (stream < 4) begin
+            beats = (values * desc.llr_width + 127) / 128;
+          end else if (stream == 4) begin
+            beats = (2 * n + 127) / 128;
+          end else if (desc.reenc_mode == ALC_REENC_MOTHER) begin
+            beats = (6 * n + 127) / 128;
+          end else begin
+            beats = (values + 127) / 128;
+          end
+          start = top - 16 * beats;
+
+          // last byte at 2^ADDR_WIDTH - 1, then one beat past the top
+          for (int unsigned past = 0; past < 2; past++) begin
+            if (stream < 4) begin
+              desc.llr_addr[stream] = start + 16 * past;
+            end else if (stream == 4) begin
+              desc.dec_addr = start + 16 * past;
+            end else begin
+              desc.code_addr = start + 16 * past;
+            end
+            submit(0, desc, 0);
+            hand.push_back(past ? 'h1A : 'h00);
+          end
+
+          // the same stream past the top is ignored when it is not used
+          if (stream < 4 && stream > 0) begin
+            desc.replicas = 3'(stream);
+            submit(0, desc, 0);
+            hand.push_back('h00);
+          end else if (stream == 5) begin
+            desc.reenc_mode = ALC_REENC_OFF;
+            submit(0, desc, 0);
+            hand.push_back('h00);
+          end
+        end
+      end
+
+      foreach (hand[index]) begin
+        check(exp_status[first_tag+index] == hand[index],
+              $sformatf("mask %0d case %0d: reference gives 0x%02x, worked by hand 0x%02x", mask,
+                        index, exp_status[first_tag+index], hand[index]));
+      end
+      wr(ring_reg(0, ALC_RING_PROD), sw_prod[0]);
+      collect(records_total + hand.size());
+    end
     check_all_done();
   endtask
 
