@@ -503,7 +503,10 @@ and comparisons) before its registers.
 in_ready_o follows hi_hold_i and hi_cancel_i, and out_valid_o follows
 hi_cancel_i, without a register, because a hold or cancel must stop the
 step handshakes in the cycle it is asserted. These two outputs have their
-own output delay in the constraints.
+own output delay in the constraints. hi_hold_i comes from the flops of the
+CRC pass in alc_core_crc and starts the cycle after the pass is started,
+when alc_siso has already emitted every result, so no path crosses the
+block boundary twice.
 
 With inputs and outputs never stalled, a half-iteration takes at most
 ``N + W + 24`` cycles from hi_start_o to hi_end_o of alc_core, and the first

@@ -261,9 +261,11 @@ module alc_core_crc
   end
 
   // The hold ends in the cycle the result is known, which is the cycle a
-  // cancel would be issued.
+  // cancel would be issued. It starts the cycle after start_i, so it comes
+  // from flops alone. alc_siso has emitted its last result by start_i, so
+  // there is nothing to hold in that cycle.
   assign busy_o = run_q || read_valid_q || data_valid_q || done_q;
-  assign hold_o = start_i || run_q || read_valid_q || data_valid_q;
+  assign hold_o = run_q || read_valid_q || data_valid_q;
   assign done_o = done_q;
   assign pass_o = pass_q && enabled_q;
 

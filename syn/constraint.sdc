@@ -57,12 +57,14 @@ set_output_delay -max $output_max -clock clk_out [all_outputs]
 set_output_delay -min $output_min -clock clk_out [all_outputs]
 
 # alc_siso block only: in_ready_o follows hi_hold_i and hi_cancel_i, and
-# out_valid_o follows hi_cancel_i, without a register, because a cancel or
-# hold must stop the step handshakes in the cycle it is asserted. Both
-# inputs are formed in alc_core_ctrl from its CRC and abort state, and on the
-# far side the ready only pops the fetch queue of alc_core and the valid
-# loads its write-back register, a few gates deep. The general budget would charge the
-# feedthrough two interconnect budgets, so these outputs get their own.
+# out_valid_o follows hi_cancel_i, without a register, because a hold or
+# cancel must stop the step handshakes in the cycle it is asserted.
+# hi_hold_i comes from the flops of the CRC pass in alc_core, and hi_cancel_i
+# from the CRC result and abort decode of alc_core_ctrl. On the far side the
+# ready only pops the fetch queue of alc_core, and the valid loads the
+# write-back register and ends the half-iteration in alc_core_ctrl. The
+# general budget would charge each feedthrough two interconnect budgets, so
+# these outputs get their own.
 set handshake_output_max 300
 set handshake_outputs [get_ports -quiet {in_ready_o out_valid_o}]
 if {[llength $handshake_outputs] > 0} {
