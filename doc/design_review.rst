@@ -143,8 +143,8 @@ write parking. The findings are listed below.
    * - R3-1
      - With five read clients, two clients each issue 16 bursts of 16 beats and hold rd_ready_o low. All 32 reorder slots are then reserved and the other clients fall from 1.0 to 0.08 beats per clock, although the unit description said a stalled client stalls only itself.
      - minor
-     - The unit description now states that one stalled client holds at most half of the buffer and that two or more can stall the rest. alc_derm and alc_jobq keep at most four bursts in flight, so the block's own clients never reach it.
-     - tb_dma stall covers one stalled client only. The two-client case has no test and is listed in the known issues.
+     - A read client may leave a beat untaken only while it has at most four bursts in flight (HOLD_BURSTS), which the assertion a_hold_rule checks at every client port, so up to four such clients leave the others the full AXI read limit. alc_derm and alc_jobq keep at most four bursts in flight.
+     - tb_dma stall and hold, with one, two and four held clients (make test-dma)
    * - R3-2
      - CRC early stop at N = 2,036, W = 32, Lp = 32: later half-iterations take 2,303 cycles against 2,085 without early stop, so the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5. The SISO stops backward issue for the whole hold instead of only the first write.
      - minor
@@ -225,5 +225,58 @@ The fault found is listed below.
    * - R4-1
      - At ADDR_WIDTH 40, a job with DEC_ADDR = 2^40 - 16 and N = 752 passes validation, because section 9.1 of the interface specification checks only the start of each stream, and section 7.2 places its 12 decision beats at consecutive addresses from DEC_ADDR. alc_out and alc_derm count addresses in 48 bits and alc_dma keeps only the low ADDR_WIDTH bits, so beats 2 to 12 are predicted to be written at 0x0 to 0xAF. The LLR and re-encoded streams wrap in the same way.
      - minor
-     - The interface specification (section 10) now states that such a stream continues at address 0 and that software places every buffer wholly below 2^ADDR_WIDTH. Validation is unchanged.
-     - no test yet, predicted by reading alc_derm, alc_out, alc_dma_rd and alc_dma_wr
+     - Validation now checks the end of every used stream with the lengths of section 9.1 of the interface specification, and rejects a stream that runs past 2^ADDR_WIDTH with BAD_ADDRESS before any core is touched.
+     - ctrl test addrend (make test-ctrl), top-level test addr_stream_end (make test-top), and the C model's own checks (make test-model)
+
+
+6. Review of the port, split and stream-end changes
+===================================================
+
+The registered step input of alc_siso, its split into alc_siso_fwd,
+alc_siso_acq and alc_siso_bound, the read hold rule of alc_dma and the
+stream-end check of validation were reviewed in the same way, by reading the
+RTL, the specification and the constraints. test-core was also run on a copy
+of the reviewed RTL (tests cycles, abort, crc and small), and it passed.
+
+alc_siso. A step accepted in cycle t is applied by the forward recursion and
+written to its window bank in t+3, and to the head buffer in t+1. A cancel
+one to four cycles after the last forward step suppresses every later
+window and carry write, because the flush lasts at least eight cycles, and
+a write that lands before the cancel does no harm because the job ends. The
+window refill rule still holds with the later write, since the address is
+chosen at the accept and the backward reads only move down. The earliest
+start after a cancel finds every pipeline drained. N = 48 with a 64-couple
+prologue stores every head position before it is read. No fault was found
+in the RTL. The fault in the constraints is listed below.
+
+Read hold rule. alc_derm counts its bursts from request to last beat, the
+same span as the check in alc_dma_rd, and keeps at most four. alc_jobq
+keeps at most four and takes every beat. Eight loading alc_derm units that
+hold data back at once fill the 32 reorder slots and stop the other clients
+until one of them takes a beat, which the unit description states. No fault
+was found.
+
+Stream ends. The transmitted count T is formed as q times the count of one
+period plus the count below N mod PERIOD, which matches the data layouts for
+LLR widths 4 to 8, every replica, the decisions and both re-encoding modes.
+The registers hold their values at 512 and 2,048 couples, a stream ending
+exactly at 2^ADDR_WIDTH is accepted and one beat more is rejected, and the
+check order is unchanged. No fault was found.
+
+The fault found is listed below.
+
+.. list-table:: Port, split and stream-end findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R5-1
+     - A combinational path crossed the alc_siso block twice. hi_cancel_i reached out_valid_o, which in alc_core formed the pipeline tail and the CRC start, whose hold in alc_core_crc reached hi_hold_i and then in_ready_o. The block constraints allow each feedthrough 776 ps, so the two in series left 324 ps for all the logic of the slice on that path, and the constraint comment named the wrong sources of both inputs.
+     - minor
+     - The CRC hold now starts the cycle after the pass is started and comes from flops alone. alc_siso has emitted every result by then, so nothing needs holding in that cycle. The constraint comment names the real sources.
+     - make test-core (test crc, bit-exact against the model), and the alc_slice level of make pnr, not yet run
+
