@@ -251,12 +251,10 @@ specification. The model's status must agree with them before the job is
 submitted, so the test also needs the model's validation to check the end
 of every used stream.
 
-Two of these tests fail on the present RTL and are listed in
+One of these tests fails on the present RTL and is listed in
 dv/known_failures.txt. addr_stream_end fails because validation checks only
 the start address of a stream, so the seven cases whose stream starts below
-2^ADDR_WIDTH are decoded with status OK. regs_abort_idle fails because the
-abort of a ring with nothing outstanding sets ABORT_DONE in cycle t + 5 in
-five of its eight writes, against t + 2 (make test-top).
+2^ADDR_WIDTH are decoded with status OK (make test-top).
 
 4. Corner cases
 ===============

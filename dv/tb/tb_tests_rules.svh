@@ -325,19 +325,32 @@ class tb_tests_rules extends tb_tests_cov;
 
   // Register write through the single channels, with the response held for
   // a few cycles. Returns the cycle in which BVALID rose.
+  //
+  // The response of the previous write can rise and be taken in the edge at
+  // which this task starts, and trace_edges may record that rise only after
+  // the mark is taken. The rise is therefore the first one after the cycle in
+  // which the address and data were accepted.
   task timed_write(input logic [15:0] addr, input logic [31:0] data, output longint rise);
-    int resp;
-    int mark;
+    int     resp;
+    int     mark;
+    longint accepted;
     env.axil.lock.get();
     mark = lite_b_rise.size();
     fork
       env.axil.send_aw(addr);
       env.axil.send_w(data);
     join
+    accepted = cif.cycle;
     env.axil.take_b(resp, 3);
     env.axil.lock.put();
     if (resp != 0) tb_error($sformatf("write %h = %h: BRESP %0d", addr, data, resp));
-    rise = (lite_b_rise.size() > mark) ? lite_b_rise[mark] : -1;
+    rise = -1;
+    for (int i = mark; i < lite_b_rise.size(); i++) begin
+      if (lite_b_rise[i] > accepted) begin
+        rise = lite_b_rise[i];
+        break;
+      end
+    end
     if (rise < 0) tb_error($sformatf("write %h: no BVALID rise seen", addr));
   endtask
 
