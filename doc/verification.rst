@@ -781,6 +781,21 @@ Row   Line                         Test              Status    Result    Time (s
 58    alc_top.sv:136               test-top          enabled   killed         291
 59    alc_top.sv:131               test-top          enabled   killed         609
 60    alc_acs.sv:193               test-siso         waived    survived        13
+61    alc_siso.sv:180              test-siso         enabled   killed          46
+62    alc_siso_acq.sv:44           test-siso         enabled   killed          49
+63    alc_siso_bound.sv:119        test-siso         enabled   killed          32
+64    alc_derm_sum.sv:86           test-slice        enabled   survived        21
+65    alc_derm_depuncture.sv:158   test-slice        enabled   killed          22
+66    alc_core.sv:306              test-core         enabled   killed          46
+67    alc_core_crc.sv:257          test-core         enabled   killed          45
+68    alc_core_fetch.sv:129        test-core         enabled   killed          43
+69    alc_crc.sv:52                test-slice        enabled   killed         125
+70    alc_dma_rd.sv:357            test-dma          enabled   killed         111
+71    alc_enc.sv:287               test-slice        enabled   killed         122
+72    alc_out.sv:398               test-slice        enabled   killed          64
+73    alc_out.sv:267               test-slice        enabled   killed          38
+74    alc_slice.sv:185             test-mutkill-top  enabled   killed         170
+75    alc_slice.sv:205             test-mutkill-top  enabled   killed         235
 ====  ===========================  ================  ========  ========  ========
 
 Three of the new rows needed more than the test of their area.
@@ -803,6 +818,18 @@ Three of the new rows needed more than the test of their area.
   keeps to the port. A test would have to break the port rules to kill it.
   Both equivalent rows of the draw (44 and 60) cannot be waived within the
   limit of two, so make mutants fails on row 44.
+
+Rows 61 to 75 were drawn in the same way from the units split out of
+alc_siso and alc_derm and from the files that still had too few rows, in
+the order alc_siso, alc_siso_acq, alc_siso_bound, alc_derm_sum,
+alc_derm_depuncture, alc_core, alc_core_crc, alc_core_fetch, alc_crc,
+alc_dma_rd, alc_enc, alc_out (two) and alc_slice (two). The two alc_slice
+rows name test-mutkill-top, the fail-fast form of the two-core top-level
+tests. They were committed before their first run and run with
+dv/mutants/run.sh -j 3 beside a layout run, which gave the times above.
+Row 64 enables the accumulator read of alc_derm_sum in every cycle of a
+later replica pass. The extra reads come in cycles whose read data is never
+used, so it survives test-slice.
 
 Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
 of the top testbench that no bus valid or ready is high in or just after
