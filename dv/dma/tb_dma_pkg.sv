@@ -114,6 +114,7 @@ package tb_dma_pkg;
     bit          reorder         = 1'b1;
     int unsigned rd_err_permille = 0;
     int unsigned wr_err_permille = 0;
+    bit          wr_gaps         = 1'b0;
   endclass
 
   // ==========================================================================
@@ -199,6 +200,10 @@ package tb_dma_pkg;
     int                               r_current;
     bit                               w_open;
 
+    // data as written, and the number of writes, per beat address
+    logic            [ALC_DATA_W-1:0] stored             [longint unsigned];
+    int unsigned                      stored_writes      [longint unsigned];
+
     // statistics
     int unsigned                      rd_outstanding;
     int unsigned                      wr_outstanding;
@@ -208,6 +213,7 @@ package tb_dma_pkg;
     longint                           r_beats_id         [NumIds];
     longint                           w_beats;
     longint                           w_early;
+    longint                           w_gap_cycles;
     longint                           b_count;
 
     function new(tb_cfg cfg, longint unsigned seed);
@@ -243,7 +249,10 @@ package tb_dma_pkg;
       r_beats            = 0;
       w_beats            = 0;
       w_early            = 0;
+      w_gap_cycles       = 0;
       b_count            = 0;
+      stored.delete();
+      stored_writes.delete();
     endfunction
 
     function int unsigned latency();
@@ -317,9 +326,11 @@ package tb_dma_pkg;
         end
       end
 
-      // W, matched to the AWs in order, possibly ahead of its AW
+      // W, matched to the AWs in order, possibly ahead of its AW. A gap
+      // inside a W burst is legal AXI but comes only from a client gap.
       if (w_open && !wvalid) begin
-        tb_error("gap inside a W burst");
+        w_gap_cycles++;
+        if (!cfg.wr_gaps) tb_error("gap inside a W burst");
       end
       if (wvalid && wready) begin
         w_q.push_back({wdata, wstrb, wlast});
@@ -388,10 +399,17 @@ package tb_dma_pkg;
       logic    [ALC_STRB_W-1:0] strb;
       logic                     last;
       logic    [ALC_DATA_W-1:0] expect_data;
+      longint unsigned          addr;
       {data, strb, last} = beat;
       burst = aw_q[0];
-      expect_data = write_word(burst.beat_addr(burst.beat) & ((64'd1 << cfg.addr_width) - 1),
-                               burst.id, burst.seq);
+      addr = burst.beat_addr(burst.beat) & ((64'd1 << cfg.addr_width) - 1);
+      expect_data = write_word(addr, burst.id, burst.seq);
+      stored[addr] = data;
+      if (stored_writes.exists(addr)) begin
+        stored_writes[addr]++;
+      end else begin
+        stored_writes[addr] = 1;
+      end
       if (data !== expect_data) begin
         tb_error($sformatf(
                  "W data id %0d burst %0d beat %0d: got %h expected %h",
@@ -469,6 +487,8 @@ package tb_dma_pkg;
     int unsigned  rd_ready_pct;
     int unsigned  rd_interval;
     int unsigned  wr_first_delay;
+    int unsigned  wr_gap_pct;
+    int unsigned  wr_gap_max;
     bit           full_bursts;
     bit           stall;
 
@@ -493,6 +513,7 @@ package tb_dma_pkg;
     // progress
     tb_burst      rd_expect    [$];
     tb_burst      wr_expect    [$];
+    tb_burst      wr_answered  [$];
     tb_burst      wr_current;
     int unsigned  rd_issued;
     int unsigned  rd_done;
@@ -503,6 +524,8 @@ package tb_dma_pkg;
     longint       rd_beats;
     longint       rd_errors;
     longint       wr_errors;
+    longint       wr_beats;
+    longint       wr_gaps;
 
     function new(int unsigned id, tb_cfg cfg, longint unsigned seed);
       this.id        = id;
@@ -515,6 +538,8 @@ package tb_dma_pkg;
       rd_ready_pct   = 100;
       rd_interval    = 0;
       wr_first_delay = 0;
+      wr_gap_pct     = 0;
+      wr_gap_max     = 1;
       full_bursts    = 1'b0;
       stall          = 1'b0;
       reset();
@@ -530,6 +555,7 @@ package tb_dma_pkg;
       wr_beat      = '0;
       rd_expect.delete();
       wr_expect.delete();
+      wr_answered.delete();
       wr_current = null;
       rd_issued  = 0;
       rd_done    = 0;
@@ -540,6 +566,8 @@ package tb_dma_pkg;
       rd_beats   = 0;
       rd_errors  = 0;
       wr_errors  = 0;
+      wr_beats   = 0;
+      wr_gaps    = 0;
     endfunction
 
     // new totals on top of what has been done
@@ -552,6 +580,11 @@ package tb_dma_pkg;
     function void stop();
       rd_total = rd_issued + (rd_req_valid ? 1 : 0);
       wr_total = wr_issued + (wr_req_valid ? 1 : 0);
+    endfunction
+
+    // a burst under way whose next beat is held back
+    function bit in_gap();
+      return wr_current != null && wr_current.beat != 0 && !wr_valid;
     endfunction
 
     function bit done();
@@ -655,24 +688,32 @@ package tb_dma_pkg;
         wr_issued++;
         wr_req_valid = 1'b0;
         wr_wait      = wr_first_delay;
-      end else if (wr_current != null && !wr_valid && wr_current.beat == 0) begin
+      end else if (wr_current != null && !wr_valid) begin
         if (wr_wait != 0) wr_wait--;
+        if (wr_current.beat != 0) wr_gaps++;
       end else if (wr_valid && wr_ready) begin
+        wr_beats++;
         wr_current.beat++;
         if (wr_current.beat > wr_current.len) begin
           wr_valid   = 1'b0;
           wr_current = null;
+        end else if (wr_gap_pct != 0 && rng.chance(wr_gap_pct)) begin
+          // A beat must not be taken while wr_valid is low, so the data of
+          // a gap is the complement of the next beat and fails every check.
+          wr_valid     = 1'b0;
+          wr_wait      = rng.range(1, wr_gap_max);
+          wr_beat.data = ~write_word(wr_current.beat_addr(wr_current.beat), id, wr_current.seq);
         end else begin
           wr_beat.data = write_word(wr_current.beat_addr(wr_current.beat), id, wr_current.seq);
           wr_beat.last = (wr_current.beat == wr_current.len);
         end
       end
 
-      // first beat, offered once the delay has run out
-      if (wr_current != null && !wr_valid && wr_current.beat == 0 && wr_wait == 0) begin
+      // next beat, offered once the first-beat delay or the gap has run out
+      if (wr_current != null && !wr_valid && wr_wait == 0) begin
         wr_valid     = 1'b1;
-        wr_beat.data = write_word(wr_current.beat_addr(0), id, wr_current.seq);
-        wr_beat.last = (wr_current.len == 0);
+        wr_beat.data = write_word(wr_current.beat_addr(wr_current.beat), id, wr_current.seq);
+        wr_beat.last = (wr_current.beat == wr_current.len);
       end
 
       // write response
@@ -696,6 +737,7 @@ package tb_dma_pkg;
           if (burst.beat <= burst.len) begin
             tb_error($sformatf("client %0d: write %0d answered before its data", id, burst.seq));
           end
+          wr_answered.push_back(burst);
           wr_done++;
         end
       end

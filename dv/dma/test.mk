@@ -17,10 +17,11 @@ test-dma:
 	fail=0; \
 	for n in 5 17; do \
 	  for args in "+TEST=random +SEED=1" "+TEST=random +SEED=2" "+TEST=random +SEED=3" \
-	              "+TEST=throughput" "+TEST=stall" "+TEST=hold" "+TEST=late_write"; do \
+	              "+TEST=throughput" "+TEST=stall" "+TEST=hold" "+TEST=late_write" \
+	              "+TEST=write_gap"; do \
 	    log=$$out/n$$n.$$(echo $$args | sed 's/+TEST=//; s/ +SEED=/_/').log; \
 	    if $$out/n$$n/tb_dma $$args > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	      grep -E '^(PASS|read throughput|write throughput|latency|random seed)' $$log; \
+	      grep -E '^(PASS|read throughput|write throughput|latency|random seed|assertions off)' $$log; \
 	    else \
 	      tail -n 20 $$log; echo "FAIL tb_dma $$args clients $$n"; fail=1; \
 	    fi; \
