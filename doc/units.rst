@@ -157,13 +157,16 @@ unpacks the beats it already holds.
      - in, in
      - one response per burst, in request order, error for any response other than OKAY
 
-A client raises wr_req_valid_o only when every beat of that burst is ready in
-its own buffer, and once its first beat has been accepted it presents the
-rest without a gap. The first beat may come any number of cycles after the
-request is accepted. alc_dma parks one accepted request per client and
-issues its AW only when the first beat is offered, so a late first beat
-delays only its own client. A parked request holds no write slot, which
-keeps 16 cores from deadlocking on the eight write slots.
+A client raises wr_req_valid_o only when every beat of that burst is ready
+in its own buffer. Once its first beat has been accepted, it should present
+the rest without a gap, because the burst and the W channel behind it wait
+for every beat. alc_dma takes a beat only in a cycle where wr_valid_o and
+wr_ready_i are both high, so a gap only delays them and no data is lost or
+repeated. The first beat may come any number of cycles after the request is
+accepted. alc_dma parks one accepted request per client and issues its AW
+only when the first beat is offered, so a late first beat delays only its
+own client. A parked request holds no write slot, which keeps 16 cores from
+deadlocking on the eight write slots.
 
 3. alc_csr and alc_jobq
 =======================
