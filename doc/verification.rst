@@ -75,7 +75,7 @@ test-siso          tb_siso, tb_acs_spread                               Verilato
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
                    abort, large, cycles
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
-                   hold, late_write
+                   hold, late_write, write_gap
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
                    descerr, abort, abortdone, prio, midreset
 test-slice         tb_derm, tb_encout                                   Verilator
@@ -186,6 +186,7 @@ One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
 Late first write beat delays only itself  tb_dma late_write
+Gaps inside a write burst lose no data    tb_dma write_gap, tb_dma random
 Replica throughput cost                   perf_tput_rep2, perf_tput_rep4
 Accuracy against floating point           accuracy
 Register map, reset values, access types  regs_map, ctrl regs
@@ -257,6 +258,23 @@ the start address of a stream, so the seven cases whose stream starts below
 2^ADDR_WIDTH are decoded with status OK. regs_abort_idle fails because the
 abort of a ring with nothing outstanding sets ABORT_DONE in cycle t + 5 in
 five of its eight writes, against t + 2 (make test-top).
+
+In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
+third of its beats while the other clients write without gaps. The random
+test lets most clients leave gaps of 1 to 12 cycles in about half of its
+seeds (seeds 1 and 3 of make test-dma). During a gap the client drives the
+complement of its next beat, so a beat taken while wr_valid_o is low fails
+the memory model's check of every W beat. At the end of every tb_dma test
+each answered burst must be found in the memory model at its own addresses,
+and the W channel must have carried exactly the beats that the clients
+handed over. Once client 0 stops leaving gaps, the write rate of the other
+clients must come back to within 5 % of their rate before the gaps. Their
+rate beside the gaps is only printed, because a gap holds the W channel.
+
+alc_dma_wr still asserts a_w_no_gap, the older port rule that forbade a
+gap, and Verilator ignores the scope of $assertoff. tb_dma therefore
+switches every assertion off in the cycles where a client is inside a gap
+(1,148 cycles of the write_gap run with 5 clients) and prints that count.
 
 4. Corner cases
 ===============
@@ -756,7 +774,10 @@ figures are above those of an idle machine. The baselines of the six
 targets ran first and filled the compiler cache, which took 536 s for
 test-top from an empty cache and 95 s for test-mutkill-top after it. Rows
 53 and 57 were run again, two at once, after their tests were changed, and
-their times are those of that run.
+their times are those of that run. Row 44 was run again alone, with
+bash dv/mutants/run.sh -j 1 44, after tb_dma gained write gaps, and its
+time is that of that run. The other test-dma rows (27, 45, 46 and 56) were
+run again in the same way after that change and are still killed.
 
 ====  ===========================  ================  ========  ========  ========
 Row   Line                         Test              Status    Result    Time (s)
@@ -764,7 +785,7 @@ Row   Line                         Test              Status    Result    Time (s
 41    alc_acs.sv:54                test-siso         enabled   killed          43
 42    alc_csr_prof.sv:79           test-ctrl         enabled   killed           9
 43    alc_csr_ring.sv:71           test-ctrl         enabled   killed          18
-44    alc_dma_wr.sv:213            test-dma          enabled   survived        24
+44    alc_dma_wr.sv:213            test-dma          enabled   killed          22
 45    alc_dma_wr.sv:155            test-dma          enabled   killed         110
 46    alc_fifo.sv:36               test-dma          enabled   killed          74
 47    alc_gcd.sv:45                test-ctrl         enabled   killed         307
@@ -796,13 +817,13 @@ Three of the new rows needed more than the test of their area.
   test reported the missing handshakes from cycle 12 on but ran to its
   watchdog, and the target hit the 1,200 s wall-clock limit, which is no
   kill. The row names test-mutkill-top, which stops at the first error.
-* Row 44 drops the client's wr_valid from the W push of alc_dma_wr. It
-  survives test-dma and is not waived. A burst starts only when the client
-  offers its first beat, and the client port of alc_dma requires the rest
-  to follow without a gap, so the term is redundant for every client that
-  keeps to the port. A test would have to break the port rules to kill it.
-  Both equivalent rows of the draw (44 and 60) cannot be waived within the
-  limit of two, so make mutants fails on row 44.
+* Row 44 drops the client's wr_valid from the W push of alc_dma_wr, so a
+  beat is taken in a gap of the client. It survived test-dma while every
+  client of tb_dma sent its bursts without a gap. The write client port
+  allows a gap (section 2 of the unit interfaces), and test-dma kills the
+  row in write_gap and in random seeds 1 and 3, with 5 and with 17 clients,
+  where a W beat carries the complement data that the client drives during
+  a gap.
 
 Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
 of the top testbench that no bus valid or ready is high in or just after
