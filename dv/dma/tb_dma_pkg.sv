@@ -327,7 +327,8 @@ package tb_dma_pkg;
       end
 
       // W, matched to the AWs in order, possibly ahead of its AW. A gap
-      // inside a W burst is legal AXI but comes only from a client gap.
+      // inside a W burst is legal AXI and is expected only where clients
+      // leave gaps.
       if (w_open && !wvalid) begin
         w_gap_cycles++;
         if (!cfg.wr_gaps) tb_error("gap inside a W burst");
