@@ -271,10 +271,8 @@ handed over. Once client 0 stops leaving gaps, the write rate of the other
 clients must come back to within 5 % of their rate before the gaps. Their
 rate beside the gaps is only printed, because a gap holds the W channel.
 
-alc_dma_wr still asserts a_w_no_gap, the older port rule that forbade a
-gap, and Verilator ignores the scope of $assertoff. tb_dma therefore
-switches every assertion off in the cycles where a client is inside a gap
-(1,148 cycles of the write_gap run with 5 clients) and prints that count.
+alc_dma_wr has a cover point (c_w_gap) on a burst waiting for a beat of its
+client, which these runs reach.
 
 4. Corner cases
 ===============

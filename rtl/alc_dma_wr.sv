@@ -314,8 +314,8 @@ module alc_dma_wr
   `ALC_ASSERT_IMPLY(a_b_expected, b_valid_q, outstanding_q != '0 && int'(b_id_q) < NUM_CLIENTS)
   `ALC_ASSERT(a_outstanding_max, outstanding_q <= OutstandingWidth'(MAX_WRITES))
   `ALC_ASSERT_IMPLY(a_w_last_match, w_push, wr_beat_i[move_client_q].last == w_end)
-  `ALC_ASSERT_IMPLY(a_w_no_gap, move_busy_q, wr_valid_i[move_client_q])
   `ALC_ASSERT_IMPLY(a_start_pending, start_take, pending_q[start_client])
+  `ALC_COVER(c_w_gap, move_busy_q && !wr_valid_i[move_client_q])
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_checks
     `ALC_ASSERT_HANDSHAKE(a_req_hold, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c])

@@ -179,25 +179,6 @@ module tb_dma;
     drive_outputs();
   end
 
-  // alc_dma_wr still asserts a_w_no_gap, the older port rule, and Verilator
-  // ignores the scope of $assertoff. Every assertion is therefore switched
-  // off for the cycles in which a client leaves a gap inside a burst.
-  longint assert_off_cycles = 0;
-
-  always @(negedge clk_i) begin
-    bit gap;
-    gap = 1'b0;
-    if (running) begin
-      for (int c = 0; c < NUM_CLIENTS; c++) gap |= clients[c].in_gap();
-    end
-    if (gap) begin
-      $assertoff;
-      assert_off_cycles++;
-    end else begin
-      $asserton;
-    end
-  end
-
   function automatic void drive_outputs();
     if (!running) begin
       arready      <= 1'b0;
@@ -365,9 +346,6 @@ module tb_dma;
   function automatic void finish();
     if (rready_low != 0) begin
       tb_error($sformatf("RREADY or BREADY low for %0d cycles out of reset", rready_low));
-    end
-    if (assert_off_cycles != 0) begin
-      $display("assertions off for %0d cycles of client write gaps", assert_off_cycles);
     end
     if (error_count == 0) begin
       $display("PASS tb_dma %s clients %0d", test_name, NUM_CLIENTS);
