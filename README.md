@@ -187,7 +187,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
-| two stalled read clients | two read clients that each hold 16 bursts with rd_ready_o low take every reorder slot and stall the others. The block's own clients keep at most four bursts in flight, and no test covers the case |
+| read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. How many alc_derm clients of the 16-core build hold data back at once has not been measured |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.84 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 597.5 Mbit/s |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
@@ -195,7 +195,13 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | hold before layout | with an ideal clock and no wires, 432 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time on a shared machine | `.ci/run` took 1,613 s on an idle 8-core machine, within the half-hour aim, but about 2,050 s beside a layout run in detailed route, which left it 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
-| streams past the top of the address space | validation checks only the start address of each stream, so a stream that runs past 2^ADDR_WIDTH continues at address 0 with status OK. doc/interface.rst section 10 asks software to keep every buffer below 2^ADDR_WIDTH |
-| register rules without a test | reserved-bit reads, index writes at 2^SIZE or above, the interrupt latencies of doc/interface.rst section 5.2 and the two wait places for dispatch were specified from the RTL, and no test checks them yet |
-| files past the split size | alc_derm (about 740 lines of logic) and alc_siso (about 675) are past the split point of about 600 lines. alc_siso is the layout block, so it was not split while it was laid out |
-| mutant split | 14 of the 30 mutant rows are in control logic and 16 in datapath logic, against half and half, because rows left the table after merges (doc/verification.rst section 8) |
+| register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
+| abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
+| profile references of waiting jobs | STATUS.REFS of a profile reads 0 for validated jobs that wait under DISPATCH_HOLD, and the specification does not say when the job's own copy of the profile is complete, so software cannot use REFS to see waiting jobs |
+| mask that transmits nothing | a mask whose patterns send no value for a job gives an LLR stream of zero beats, which the block decodes without a read. No directed test or cover point reaches it, and random masks reach it about once in 2,048 draws. The LLR read-error tests (errors, axi_llr_err, axi_err_soak) assume that every job reads at least one beat |
+| stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
+| validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
+| slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
+| write proof without gaps | the alc_dma write proof of `make formal` assumes that clients leave no gap inside a burst, which the port now allows. Gaps are checked by `make test-dma` (write_gap and random seeds 1 and 3) |
+| mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
+| testbench runs on after an error | a top-level test keeps running after its first error until its cycle watchdog, so a design stuck in reset costs every test its full cycle limit. test-mutkill-top stops at the first error and is used for the top-level mutant rows that need it |
