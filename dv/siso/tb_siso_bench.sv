@@ -55,7 +55,17 @@ module tb_siso_bench #(
   // Random numbers
   // ==========================================================================
 
-  int unsigned seed_state = SEED;
+  // A +seed=N plusarg is mixed into SEED so that the two benches of one
+  // build still draw different streams. A zero state would stall xorshift.
+  function automatic int unsigned first_state();
+    int unsigned seed;
+    int unsigned state;
+    if (!$value$plusargs("seed=%d", seed)) return SEED;
+    state = SEED ^ (seed * 32'h9E37_79B9);
+    return (state == 0) ? SEED : state;
+  endfunction
+
+  int unsigned seed_state = first_state();
 
   function automatic int unsigned rnd();
     seed_state ^= seed_state << 13;

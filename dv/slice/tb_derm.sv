@@ -415,6 +415,7 @@ module tb_derm;
   initial begin
     int unsigned patterns[6];
     int          scales  [6] = '{8, 0, 63, 1, 13, 37};
+    int unsigned seed;
 
     errors     = 0;
     cycle      = 0;
@@ -427,7 +428,8 @@ module tb_derm;
     valid_pct  = 70;
     replicas   = 1;
     rst_n      = 1'b0;
-    void'($urandom(7));
+    if (!$value$plusargs("seed=%d", seed)) seed = 7;
+    void'($urandom(seed));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);

@@ -704,6 +704,8 @@ module tb_encout;
   end
 
   initial begin
+    int unsigned seed;
+
     errors       = 0;
     cycle        = 0;
     hi_start     = 1'b0;
@@ -725,7 +727,8 @@ module tb_encout;
     beat_index   = 0;
     ready_pct    = 70;
     rst_n        = 1'b0;
-    void'($urandom(11));
+    if (!$value$plusargs("seed=%d", seed)) seed = 11;
+    void'($urandom(seed));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
