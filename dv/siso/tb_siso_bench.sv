@@ -91,12 +91,14 @@ module tb_siso_bench #(
   int stage = 0;
   int started = 0;
   bit done_seen = 1'b0;
+  bit finished = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // a hung half-iteration fails the test
+  // The two benches run side by side, so a bench that has finished stops
+  // its watchdog while the other one is still running.
   always @(posedge clk) begin
-    if (rst_n && cycle > deadline) begin
+    if (rst_n && !finished && cycle > deadline) begin
       $display("WATCHDOG: no completion by cycle %0d (job step %0d)", deadline, stage);
       $display("FAIL %s", NAME);
       $fatal(1);

@@ -88,10 +88,14 @@ module tb_siso_model (
     return job;
   endfunction
 
-  // DVB-RCS permutation with random parameters that validation accepts
+  // DVB-RCS permutation with random parameters that validation accepts. The
+  // circulation table has no row for N a multiple of the period 7.
   function automatic job_t random_job();
-    int n = 4 * u_bench.rnd_range(12, 512);
+    int n;
     int p0;
+    do begin
+      n = 4 * u_bench.rnd_range(12, 512);
+    end while (n % 7 == 0);
     do begin
       p0 = u_bench.rnd_range(1, n - 1) | 1;
     end while (gcd(p0, n / 4) != 1);
@@ -309,6 +313,7 @@ module tb_siso_model (
     $display("%0d mismatches with the model, %0d with the reference", errors, ref_errors);
     pass_o = (errors == 0) && (ref_errors == 0) && (2 * nonzero > checked);
     $display("%s alc_siso against the C model", pass_o ? "PASS" : "FAIL");
+    u_bench.finished = 1'b1;
     done_o = 1'b1;
   end
 

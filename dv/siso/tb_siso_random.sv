@@ -346,6 +346,7 @@ module tb_siso_random (
     end
     pass_o = (errors == 0) && (limit_errors == 0);
     $display("%s alc_siso random steps", pass_o ? "PASS" : "FAIL");
+    u_bench.finished = 1'b1;
     done_o = 1'b1;
   end
 
