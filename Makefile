@@ -124,5 +124,29 @@ test:
 
 -include syn/syn.mk
 
+# ----------------------------------------------------------------------------
+# Seed sweep of the randomized tests, outside CI
+# ----------------------------------------------------------------------------
+
+# Every unit binary is removed first, so that a failed build leaves runs that
+# do not start instead of an old binary.
+REGRESS_JOBS    ?= $(shell nproc)
+REGRESS_SEEDS   ?= 100
+REGRESS_FIRST   ?= 1001
+REGRESS_TIMEOUT ?= 900
+REGRESS_UNITS   := test-siso test-core test-dma test-ctrl test-slice
+REGRESS_BINS    := build/siso/obj/tb_siso $(addprefix $(BUILD)/,core/perm/tb_perm \
+                   core/c512/tb_core core/c2048/tb_core dma/n5/tb_dma dma/n17/tb_dma \
+                   ctrl/Vtb_ctrl slice/derm/tb_derm slice/encout/tb_encout)
+
+.PHONY: regress
+regress: $(TB_DIR)/c4/Vtb_top
+	@rm -rf $(BUILD)/regress $(REGRESS_BINS); mkdir -p $(BUILD)/regress
+	@for t in $(REGRESS_UNITS); do \
+	  $(MAKE) --no-print-directory $$t > $(BUILD)/regress/$$t.log 2>&1 || \
+	    echo "regress: $$t failed, see $(BUILD)/regress/$$t.log"; \
+	done
+	@dv/regress.sh $(BUILD) $(REGRESS_JOBS) $(REGRESS_FIRST) $(REGRESS_SEEDS) $(REGRESS_TIMEOUT)
+
 clean:
 	rm -rf $(BUILD)
