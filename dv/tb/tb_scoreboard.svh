@@ -318,7 +318,9 @@ class tb_scoreboard;
         tb_error($sformatf("tag %0h replica %0d: %0d bytes read, expected %0d", job.tag, r,
                            job.llr_region[r].read_bytes, 16 * beats));
       end
-      if (job.core >= 0) begin
+      // A mask that transmits nothing leaves a stream of no beats, so no read
+      // carries an ID to compare.
+      if (job.core >= 0 && beats != 0) begin
         if (!core_read_id.exists(job.core)) begin
           foreach (core_read_id[c]) begin
             if (core_read_id[c] == job.llr_region[r].read_id) begin
