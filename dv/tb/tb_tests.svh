@@ -1168,8 +1168,18 @@ class tb_tests;
   // Dispatch
   // ==========================================================================
 
+  // A seed case of the list, NAME_seedN, runs the sequence NAME on the seed
+  // that the list gives it.
+  function string sequence_name(string name);
+    for (int i = name.len() - 5; i > 0; i--) begin
+      if (name.substr(i, i + 4) == "_seed") return name.substr(0, i - 1);
+    end
+    return name;
+  endfunction
+
   // The pause test fills the completion ring with three records.
   task run(string name);
+    name = sequence_name(name);
     start((name == "watchdog_pause") ? 2 : 6);
     case (name)
       "smoke": test_smoke();
