@@ -2,6 +2,10 @@
 # test.mk : alc_perm and alc_core unit testbench builds and runs
 # ============================================================================
 
+# Seed cases of make regress: name, build, test and seed. A case listed as
+# core/NAME in the known failures does not fail the target.
+CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063
+
 .PHONY: test-core
 
 test-core:
@@ -37,6 +41,18 @@ test-core:
 	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|cycles|aborts|[0-9]+ jobs passed)' $$log; \
 	  else \
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
+	  fi; \
+	done; \
+	for case in $(CORE_SEED_CASES); do \
+	  IFS=: read -r name build test seed <<< "$$case"; log=$$out/$$name.log; \
+	  if $$out/$$build/tb_core +test=$$test +seed=$$seed > $$log 2>&1 && grep -q '^PASS' $$log; then \
+	    echo "PASS core $$name"; \
+	    if grep -qx "core/$$name" dv/known_failures.txt; then \
+	      echo "note: core $$name passes but is listed in dv/known_failures.txt"; fi; \
+	  elif grep -qx "core/$$name" dv/known_failures.txt; then \
+	    echo "known failure: core $$name (see $$log)"; grep -m 1 'Error\|FAIL' $$log || true; \
+	  else \
+	    tail -n 20 $$log; echo "FAIL core $$name"; fail=1; \
 	  fi; \
 	done; \
 	exit $$fail

@@ -2,6 +2,10 @@
 # test.mk : csr and jobq unit tests
 # ============================================================================
 
+# Seed cases of make regress: name, test and seed. A case listed as
+# ctrl/NAME in the known failures does not fail the target.
+CTRL_SEED_CASES := prio_seed1079:prio:1079
+
 .PHONY: test-ctrl
 
 test-ctrl: private out   = $(BUILD)/ctrl
@@ -21,4 +25,16 @@ test-ctrl:
 	  $(out)/Vtb_ctrl +TEST=$$t +verilator+seed+7 >$(out)/$$t.log 2>&1 || fail=1; \
 	  grep -E "^(PASS|FAIL)" $(out)/$$t.log || { echo "FAIL $$t: no verdict"; \
 	    tail -n 20 $(out)/$$t.log; fail=1; }; \
+	done; \
+	for case in $(CTRL_SEED_CASES); do \
+	  IFS=: read -r name t seed <<< "$$case"; log=$(out)/$$name.log; \
+	  if $(out)/Vtb_ctrl +TEST=$$t +verilator+seed+$$seed >$$log 2>&1 && grep -q "^PASS" $$log; then \
+	    echo "PASS $$name"; \
+	    if grep -qx "ctrl/$$name" dv/known_failures.txt; then \
+	      echo "note: ctrl $$name passes but is listed in dv/known_failures.txt"; fi; \
+	  elif grep -qx "ctrl/$$name" dv/known_failures.txt; then \
+	    echo "known failure: ctrl $$name (see $$log)"; grep -m 1 "ERROR\|FAIL" $$log || true; \
+	  else \
+	    tail -n 20 $$log; echo "FAIL $$name"; fail=1; \
+	  fi; \
 	done; exit $$fail
