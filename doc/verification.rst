@@ -52,7 +52,10 @@ The make targets below run the tests. The top-level list with seeds and
 cycle limits is dv/tb/tests.list. make test runs every target from
 test-model to perf-top, reports them in the order of the table and ends
 with one line, test: N passed, N failed. A target listed in
-dv/known_failures.txt is counted apart. perf_tput fails below 850 Mbit/s
+dv/known_failures.txt is counted apart. A single top-level test listed
+there as top/NAME, or a seed case of test-core or test-ctrl listed as
+core/NAME or ctrl/NAME, is reported as a known failure and does not fail
+its target. perf_tput fails below 850 Mbit/s
 and every perf_latency run fails above 11,500 cycles. This was checked once
 on a copy of the testbench with both limits moved past the measured
 figures, where make perf-top failed on all five runs.
@@ -73,11 +76,13 @@ test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model,
                    sw/alc_regs.h against rtl/alc_pkg.sv
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large, cycles
+                   abort, large, cycles, seed cases abort_seed1062
+                   and abort_seed1063
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
                    late_write
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
-                   descerr, abort, abortdone, prio, midreset
+                   descerr, abort, abortdone, prio, midreset, stale,
+                   seed case prio_seed1079
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
@@ -91,7 +96,9 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    axi_abort_slow, axi_exokay
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
-                   axi_err_soak
+                   axi_err_soak, seed cases random_seed1022,
+                   random_seed1084, memstress_seed1009,
+                   axi_err_soak_seed1092
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
@@ -722,3 +729,131 @@ layout flow buffers them. At BC the flop endpoints hold with at least
 +19.9 ps and +19.6 ps. The worst WC hold of the slice is an input port
 (wdog_limit_i) straight into a flop, because the 40 ps minimum input delay
 does not scale with the corner while the hold time of the flop does.
+
+11. Seed sweep
+==============
+
+make regress runs the randomized tests on many seeds. It is not part of the
+test command, and .ci/run does not call it. Every testbench is built once
+per sweep: the 4-core top-level build by its rule in dv/tb/test.mk, and the
+unit testbenches by test-siso, test-core, test-dma, test-ctrl and
+test-slice, whose own runs are logged to build/regress/TARGET.log. The unit
+binaries are removed first, so that a failed build leaves runs that do not
+start instead of an older binary. dv/regress.sh then runs every test of the
+table below on REGRESS_SEEDS seeds (100) from REGRESS_FIRST (1001) on, with
+REGRESS_JOBS runs at once (the number of cores unless set).
+
+Each run writes its own log, build/regress/AREA.TEST.SEED.log. A run passes
+when it exits with status 0 and prints a PASS line and no FAIL line. A run
+that does not start, or that is stopped after REGRESS_TIMEOUT seconds (900),
+fails. The target prints every failing test and seed with the first error
+line of its log, then one line, regress: N runs, N passed, N failed, and it
+fails on any failed run. The first line names the last commit that changed
+rtl/.
+
+The tests of the sweep and the way each takes its seed are listed below.
+
+=======================  ================================================  =================
+Testbench                Tests                                             Seed
+=======================  ================================================  =================
+tb_top, 4 cores          random, memstress, profile_swap, axi_err_soak,    +verilator+seed+N
+                         with the cycle limits of dv/tb/tests.list
+tb_siso                  both benches                                      +seed=N
+tb_perm                  60 cases                                          +seed=N
+tb_core, 512 couples     small, crc, abort, reset                          +seed=N
+tb_core, 2,048 couples   large, crc, cycles                                +seed=N
+tb_dma                   random, 5 and 17 clients                          +SEED=N
+tb_ctrl                  regs, ring0, reject, profswap, cfull, cwerr,      +verilator+seed+N
+                         descerr, abort, abortdone, prio, midreset, stale
+tb_derm, tb_encout       every case                                        +seed=N
+=======================  ================================================  =================
+
+tb_siso, tb_derm and tb_encout took no seed before the sweep. tb_siso now
+mixes +seed=N into the SEED parameter of each of its two benches, and
+tb_derm and tb_encout pass it to $urandom in place of their fixed seeds 7
+and 11. Without the plusarg all three draw the same streams as before, and
+their logs in make test are unchanged. The tb_dma throughput, stall and
+late_write runs and tb_acs_spread take no seed, and the other top-level
+tests stay on the seeds of the list.
+
+A different seed was shown to change the stimulus by comparing the runs of
+seeds 1001 and 1002 of every test, as listed below.
+
+=====================  ===========================================================
+Testbench              Difference between seeds 1001 and 1002
+=====================  ===========================================================
+tb_top                 all 48, 24, 30 and 40 descriptors of random, memstress,
+                       profile_swap and axi_err_soak differ in more than the tag
+                       (+VERBOSE)
+tb_siso                the sizes and permutations of the random jobs differ
+tb_core                35 of 39 (small), 22 of 24 (crc), 26 of 26 (abort) and
+                       3 of 3 (reset) job lines differ at 512 couples, and 22 of
+                       24 (crc) at 2,048. The cycles jobs and four of the five
+                       large jobs have fixed sizes, and the seed draws their
+                       information bits, noise and load gaps.
+tb_perm                the case parameters are drawn from the seed, and the log
+                       shows only their count
+tb_dma                 the cycle and beat counts differ at 5 and 17 clients
+tb_ctrl                10 of the 12 tests end on another cycle. cfull and descerr
+                       end on fixed waits, and their memory model and core stub
+                       draw from the same generator.
+tb_derm, tb_encout     the size of every tb_derm case and the channel error count
+                       of every tb_encout case differ
+=====================  ===========================================================
+
+The first runs of tb_siso on seeds 1001 and 1002 showed two faults of the
+testbench, which its fixed seed never reached. Its model bench could draw a size that
+is a multiple of the trellis period 7, which has no circulation row, and the
+watchdog of a bench that had finished still ran while the other bench
+decoded. Both were corrected before the runs below. A replica stream of no
+beats (a mask that transmits nothing) made the top-level scoreboard compare
+an AXI ID that no read carried, and it was corrected after the first
+sweep.
+
+Every failing seed is kept as a named seed case. The top-level cases are
+entries of dv/tb/tests.list named NAME_seedN, which run the sequence NAME.
+The unit cases are in CORE_SEED_CASES of dv/core/test.mk and
+CTRL_SEED_CASES of dv/ctrl/test.mk. The cases are listed below.
+
+=====================  ===========  ==============================================
+Case                   Target       Result on the RTL of commit 06ca802
+=====================  ===========  ==============================================
+random_seed1022        test-top     passes with the scoreboard corrected
+random_seed1084        test-top     passes with the scoreboard corrected
+memstress_seed1009     test-top     passes with the scoreboard corrected
+axi_err_soak_seed1092  test-top     passes with the scoreboard corrected
+abort_seed1062         test-core    a_perm_cfg_reduce fails in the alc_perm of
+                                    alc_core_fetch (known failure)
+abort_seed1063         test-core    a_start_engine_idle fails in alc_core_ctrl
+                                    (known failure)
+prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
+                                    (known failure)
+=====================  ===========  ==============================================
+
+In both tb_core cases a DECODING half is aborted near the end of a
+half-iteration, 82 cycles after its start at N = 81 and 204 cycles after it
+at N = 125, while the other half is LOADING or READY. The assertion fails 11
+and 6 cycles after the abort rises. In the tb_ctrl case the priority rule
+held on every dispatch, but the situation that the test requires, a ring 0
+job dispatched ahead of a ring 3 job waiting for a core, did not arise.
+
+The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
+06ca802, on the shared 8-core machine beside a layout run. The first ran
+with the scoreboard before its correction, and its four top-level failures
+are the four top-level seed cases. Both results are given below.
+
+=============================  =========  ============================================
+Sweep                          Time       Result
+=============================  =========  ============================================
+seeds 1001 to 1100, first      2,032 s    regress: 2900 runs, 2893 passed, 7 failed
+seeds 1001 to 1100, second     1,238 s    regress: 2900 runs, 2897 passed, 3 failed
+                                          (abort_seed1062, abort_seed1063 and
+                                          prio_seed1079)
+=============================  =========  ============================================
+
+The second sweep passed every seed of every top-level test, tb_siso,
+tb_perm, tb_dma, tb_derm and tb_encout, and every tb_core and tb_ctrl test
+but abort at 512 couples (98 of 100) and prio (99 of 100). The sweep times
+include the builds. make test-top passed all 45 of its tests with the four
+top-level seed cases in the list (289 s). test-top-full, perf-top,
+test-model, test-ram, coverage and mutants were not run on these changes.

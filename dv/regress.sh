@@ -2,7 +2,6 @@
 # ============================================================================
 # regress.sh : seed sweep of the randomized tests
 # ============================================================================
-# usage: dv/regress.sh BUILD JOBS FIRST_SEED SEEDS TIMEOUT
 set -uo pipefail
 build=$1
 jobs=$2
