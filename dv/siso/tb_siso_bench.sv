@@ -55,7 +55,17 @@ module tb_siso_bench #(
   // Random numbers
   // ==========================================================================
 
-  int unsigned seed_state = SEED;
+  // A +seed=N plusarg is mixed into SEED so that the two benches of one
+  // build still draw different streams. A zero state would stall xorshift.
+  function automatic int unsigned first_state();
+    int unsigned seed;
+    int unsigned state;
+    if (!$value$plusargs("seed=%d", seed)) return SEED;
+    state = SEED ^ (seed * 32'h9E37_79B9);
+    return (state == 0) ? SEED : state;
+  endfunction
+
+  int unsigned seed_state = first_state();
 
   function automatic int unsigned rnd();
     seed_state ^= seed_state << 13;
@@ -81,12 +91,14 @@ module tb_siso_bench #(
   int stage = 0;
   int started = 0;
   bit done_seen = 1'b0;
+  bit finished = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // a hung half-iteration fails the test
+  // The two benches run side by side, so a bench that has finished stops
+  // its watchdog while the other one is still running.
   always @(posedge clk) begin
-    if (rst_n && cycle > deadline) begin
+    if (rst_n && !finished && cycle > deadline) begin
       $display("WATCHDOG: no completion by cycle %0d (job step %0d)", deadline, stage);
       $display("FAIL %s", NAME);
       $fatal(1);
