@@ -77,6 +77,8 @@ make lint test elab formal coverage mutants
 | `make format` | Verible on every RTL file but the package, whose tables are aligned by hand |
 | `make synth` | the 16-core build, the slice synthesized once and the top read with it as a black box, cells, macros and timing |
 | `make pnr`, `make pnr-check` | layout of the two-core build in three levels (alc_siso block, alc_slice block, top), and the check of the reports of every level |
+| `make pnr-siso`, `make pnr-slice`, `make pnr-top` | one level of that layout, each block saved to `syn/blocks` for its parent |
+| `make regress` | seed sweep of the randomized top-level and unit tests, 100 seeds each, `REGRESS_JOBS` runs at once, outside CI |
 | `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under the top-level tests of the two and four-core builds |
 
 The builds are listed in `rtl/alc_full.f` (16 cores, 2,048 couples),
