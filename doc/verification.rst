@@ -261,10 +261,9 @@ specification. The model's status must agree with them before the job is
 submitted, so the test also needs the model's validation to check the end
 of every used stream.
 
-One of these tests fails on the present RTL and is listed in
-dv/known_failures.txt. addr_stream_end fails because validation checks only
-the start address of a stream, so the seven cases whose stream starts below
-2^ADDR_WIDTH are decoded with status OK (make test-top).
+All of these tests pass on the present RTL (make test-top). addr_stream_end
+failed before validation checked the end of every used stream, with the
+seven cases whose stream starts below 2^ADDR_WIDTH decoded with status OK.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random
