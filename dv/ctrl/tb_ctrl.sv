@@ -100,6 +100,7 @@ module tb_ctrl;
   alc_record_t [NUM_CORES-1:0]          rec;
   logic        [ALC_NUM_RINGS-1:0]      abort_ring;
   int unsigned                          core_delay = 100;
+  logic        [NUM_CORES-1:0]          core_stall = '0;
 
   alc_csr #(
     .NUM_CORES  (NUM_CORES),
@@ -237,7 +238,8 @@ module tb_ctrl;
       .rec_ready_i (rec_ready[core]),
       .rec_o       (rec[core]),
       .abort_ring_i(abort_ring),
-      .delay_i     (core_delay)
+      .delay_i     (core_delay),
+      .stall_i     (core_stall[core])
     );
   end
 
@@ -843,6 +845,30 @@ module tb_ctrl;
     end
     check(records_total == expected,
           $sformatf("%0d records collected, expected %0d", records_total, expected));
+  endtask
+
+  task automatic wait_dispatches(int unsigned count, int unsigned max_cycles = 20000);
+    longint unsigned start;
+    start = cycle;
+    while (disp_ring_log.size() < count && cycle - start < max_cycles) begin
+      wait_cycles(1);
+    end
+    check(disp_ring_log.size() >= count, $sformatf("%0d dispatches, expected %0d",
+                                                   disp_ring_log.size(), count));
+  endtask
+
+  // Let exactly one record out of a stalled core. The stall is set again at
+  // the falling edge before the record is taken, so the stub offers no second.
+  task automatic release_record(int unsigned core, int unsigned max_cycles = 2000);
+    longint unsigned start;
+    start = cycle;
+    core_stall[core] = 1'b0;
+    do begin
+      @(negedge clk);
+    end while (!(rec_valid[core] && rec_ready[core]) && cycle - start < max_cycles);
+    core_stall[core] = 1'b1;
+    check(rec_valid[core] && rec_ready[core], $sformatf("core %0d released no record", core));
+    @(negedge clk);
   endtask
 
   function automatic void check_all_done();

@@ -16,7 +16,8 @@ module tb_ctrl_core
   input  logic                     rec_ready_i,
   output alc_record_t              rec_o,
   input  logic [ALC_NUM_RINGS-1:0] abort_ring_i,
-  input  int unsigned              delay_i
+  input  int unsigned              delay_i,
+  input  logic                     stall_i
 );
 
   alc_job_ctx_t    half_ctx [2];
@@ -73,8 +74,8 @@ module tb_ctrl_core
         order.push_back(half);
       end
 
-      // the record is frozen once offered
-      if (!rec_valid_o || rec_ready_i) begin
+      // the record is frozen once offered, and a stalled core offers none
+      if ((!rec_valid_o || rec_ready_i) && !stall_i) begin
         if (order.size() > 0) begin
           int unsigned head;
           bit aborted;

@@ -764,6 +764,7 @@
   task automatic test_abort();
     logic [31:0] value;
     logic [31:0] cons;
+    longint unsigned start;
     load_standard_profiles();
     setup_cring(5);
     setup_ring(1, 5);
@@ -802,9 +803,17 @@
   // ==========================================================================
 
   task automatic test_prio();
+    // Validation of one descriptor takes about 50 cycles here. Each step of
+    // the stalled phase waits ten times that before it checks the dispatches.
+    localparam int unsigned SettleCycles = 500;
     int unsigned first_low;
     int unsigned last_low;
     int unsigned high_before;
+    int unsigned phase_first;
+    int unsigned direct_first;
+    int unsigned waiting_tag;
+    logic [31:0] cons;
+    longint unsigned start;
     load_standard_profiles();
     setup_cring(6);
     setup_ring(0, 5);
@@ -847,25 +856,64 @@
     check(prio_checked == 24, $sformatf("priority rule checked on %0d of 24 jobs",
                                         prio_checked));
 
-    // ring 0 arrives while ring 3 keeps every core busy
-    core_delay = 400;
+    // ring 0 arrives while ring 3 fills every half and both wait places
+    core_delay   = 100;
+    core_stall   = '1;
+    phase_first  = disp_ring_log.size();
     for (int index = 0; index < 20; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(3, desc);
     end
-    wait_cycles(600);
+    wait_dispatches(phase_first + 2 * NUM_CORES);
+    wait_cycles(SettleCycles);
+    check(disp_ring_log.size() == phase_first + 2 * NUM_CORES,
+          $sformatf("%0d dispatches with no free half", disp_ring_log.size() - phase_first));
     for (int index = 0; index < 6; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(0, desc);
-      wait_cycles(37 + 50 * index);
     end
+    start = cycle;
+    do begin
+      rd(ring_reg(0, ALC_RING_CONS), cons);
+    end while (cons == 0 && cycle - start < 5000);
+    check(cons != 0, "ring 0 fetched nothing");
+    wait_cycles(SettleCycles);
+    check(disp_ring_log.size() == phase_first + 2 * NUM_CORES,
+          $sformatf("%0d dispatches with no free half", disp_ring_log.size() - phase_first));
+    direct_first = direct_count;
+
+    // Both wait places hold ring 3 jobs validated before ring 0 was fetched, so
+    // the first free half takes ring 3. Each later half takes the ring 0 job
+    // validated beside the waiting ring 3 job, and that job goes last.
+    for (int step = 0; step < 8; step++) begin
+      int unsigned want_ring;
+      int unsigned index;
+      want_ring = (step == 0 || step == 7) ? 3 : 0;
+      index     = phase_first + 2 * NUM_CORES + step;
+      release_record(step % NUM_CORES);
+      wait_cycles(SettleCycles);
+      check(disp_ring_log.size() == index + 1,
+            $sformatf("release %0d gave %0d dispatches", step, disp_ring_log.size() - index));
+      check(disp_ring_log.size() > index && disp_ring_log[index] == want_ring,
+            $sformatf("release %0d dispatched ring %0d, expected ring %0d", step,
+                      (disp_ring_log.size() > index) ? disp_ring_log[index] : 4, want_ring));
+    end
+    waiting_tag = disp_tag_log[phase_first + 2 * NUM_CORES + 7];
+    for (int index = 1; index < 7; index++) begin
+      int unsigned tag;
+      tag = disp_tag_log[phase_first + 2 * NUM_CORES + index];
+      check(fetch_cycle.exists(waiting_tag) && fetch_cycle.exists(tag) &&
+            fetch_cycle[waiting_tag] < fetch_cycle[tag],
+            $sformatf("ring 3 tag 0x%0x was fetched after ring 0 tag 0x%0x", waiting_tag, tag));
+    end
+    core_stall = '0;
     collect(50);
     check_all_done();
     check(prio_checked == 50, $sformatf("priority rule checked on %0d of 50 jobs",
                                         prio_checked));
-    check(direct_count > 0, "no ring 0 job overtook a waiting ring 3 job");
+    check(direct_count > direct_first, "no ring 0 job overtook a waiting ring 3 job");
 
     // all four rings compete, higher rings submitted first
     setup_ring(1, 5);
@@ -961,6 +1009,7 @@
   task automatic test_abortdone();
     logic [31:0] value;
     logic [31:0] cons;
+    longint unsigned start;
     load_standard_profiles();
     setup_cring(5);
     setup_ring(1, 5);
