@@ -1129,8 +1129,7 @@ abort_seed1062         test-core    a_perm_cfg_reduce fails in the alc_perm of
                                     alc_core_fetch (known failure)
 abort_seed1063         test-core    a_start_engine_idle fails in alc_core_ctrl
                                     (known failure)
-prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
-                                    (known failure)
+prio_seed1079          test-ctrl    passes with the test corrected
 =====================  ===========  ==============================================
 
 In both tb_core cases a DECODING half is aborted near the end of a
@@ -1138,7 +1137,26 @@ half-iteration, 82 cycles after its start at N = 81 and 204 cycles after it
 at N = 125, while the other half is LOADING or READY. The assertion fails 11
 and 6 cycles after the abort rises. In the tb_ctrl case the priority rule
 held on every dispatch, but the situation that the test requires, a ring 0
-job dispatched ahead of a ring 3 job waiting for a core, did not arise.
+job dispatched ahead of a ring 3 job waiting for a core, did not arise. The
+first ring 0 job reached validation only when a ring 3 job left it for the
+held place, and a core took that ring 3 job before the ring 0 job was
+validated, so the two never waited side by side. The stub's random job
+lengths decide this. On the present RTL and the old test, seed 1079 passed
+and seeds 1001 and 1080 failed in the same way.
+
+prio now stalls the records of every core stub in its second phase. Ring 3
+fills the eight halves and both wait places, ring 0 is fetched behind them,
+and single records are then let out one at a time, each followed by 500
+cycles (validation takes about 50). The first free half must take ring 3,
+the next six must take the ring 0 jobs, and the eighth must take the ring 3
+job that waited through them, which must have been fetched before every one
+of them. The order is checked on the dispatch port, and the count of the
+internal direct dispatch is kept as a second check. The bound of section 5.3
+of the interface specification (two higher-ring jobs after a descriptor's
+last beat) is reached in the first phase, so check_priority keeps it as
+written. With the direct path of alc_jobq and a_jobq_disp_lowest removed on
+a copy of the RTL, the stalled phase failed at its second release while
+check_priority held. On the present RTL prio passed on seeds 1000 to 1200.
 
 The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
 06ca802, on the shared 8-core machine beside a layout run. The first ran
