@@ -76,8 +76,8 @@ test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model,
                    sw/alc_regs.h against rtl/alc_pkg.sv
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large, cycles, seed cases abort_seed1062
-                   and abort_seed1063
+                   abort, large, cycles, seed cases abort_seed1042,
+                   abort_seed1062 and abort_seed1063
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
                    hold, late_write, write_gap
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
@@ -1125,10 +1125,10 @@ random_seed1022        test-top     passes with the scoreboard corrected
 random_seed1084        test-top     passes with the scoreboard corrected
 memstress_seed1009     test-top     passes with the scoreboard corrected
 axi_err_soak_seed1092  test-top     passes with the scoreboard corrected
-abort_seed1062         test-core    a_perm_cfg_reduce fails in the alc_perm of
-                                    alc_core_fetch (known failure)
-abort_seed1063         test-core    a_start_engine_idle fails in alc_core_ctrl
-                                    (known failure)
+abort_seed1062         test-core    a_perm_cfg_reduce failed in the alc_perm of
+                                    alc_core_fetch, passes with the fix below
+abort_seed1063         test-core    a_start_engine_idle failed in alc_core_ctrl,
+                                    passes with the fix below
 prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
                                     (known failure)
 =====================  ===========  ==============================================
@@ -1136,7 +1136,23 @@ prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
 In both tb_core cases a DECODING half is aborted near the end of a
 half-iteration, 82 cycles after its start at N = 81 and 204 cycles after it
 at N = 125, while the other half is LOADING or READY. The assertion fails 11
-and 6 cycles after the abort rises. In the tb_ctrl case the priority rule
+and 6 cycles after the abort rises.
+
+Both were faults of alc_core_ctrl. In abort_seed1062 the abort came just after
+the decoder 1 pass had started the permutation for decoder 2. The decode
+pointer correctly waited for the 12-cycle reduction, but the aborted half was
+drained and freed within 5 cycles and took a new job, whose context then
+replaced the one under reduction. Dispatch into the half that the decode
+pointer still holds is now refused until the engine is idle. In
+abort_seed1063 the abort came after the SISO had sent its last result, when
+the SISO and the fetch were idle. Both raise their flush flags only in the
+cycle after the cancel, so the pointer moved on in the cancel cycle and the
+READY half started while the SISO flushed. The SISO must accept no step
+during a flush, because it discards the forward results of such a step.
+The cancel cycle no longer counts as idle. On the RTL of commit 5fa0035 the
+second fault no longer shows at seed 1063, so seed 1042, which still shows
+it there, was added as abort_seed1042. With the fix, seeds 1000 to 1200 of
+tb_core abort at 512 couples pass, against 193 of 201 before it. In the tb_ctrl case the priority rule
 held on every dispatch, but the situation that the test requires, a ring 0
 job dispatched ahead of a ring 3 job waiting for a core, did not arise.
 

@@ -124,6 +124,7 @@ module alc_core_ctrl
   logic            dec_start;
   logic            dec_advance;
   logic            dec_pending_q;
+  logic            engine_quiet;
   logic            hi_start;
   logic            hi_end;
   logic            hi_last;
@@ -152,7 +153,11 @@ module alc_core_ctrl
   assign drain_take = drain_valid_o && drain_ready_i;
 
   // Dispatch waits one cycle after reset, so nothing is accepted in reset.
-  assign disp_ready_o = running_q && (half_state_q[disp_ptr_q] == ALC_HALF_FREE);
+  // An aborted half can be drained and freed while the engine still
+  // flushes, so its context is not replaced before the decode pointer
+  // leaves it.
+  assign disp_ready_o = running_q && (half_state_q[disp_ptr_q] == ALC_HALF_FREE) &&
+                        !(dec_pending_q && (dec_ptr_q == disp_ptr_q));
   assign idle_o = (half_state_q[0] == ALC_HALF_FREE) && (half_state_q[1] == ALC_HALF_FREE);
   assign busy_o = !idle_o;
 
@@ -167,8 +172,11 @@ module alc_core_ctrl
 
   // The decode pointer, and with it the context that the SISO and the fetch
   // read, moves on only when both are idle, which after a cancel or an
-  // abort takes a few cycles.
-  assign dec_advance = dec_skip || ((finish || dec_pending_q) && engine_idle_i);
+  // abort takes a few cycles. Both raise their flush flags in the cycle
+  // after the cancel, so their idle flags are not trusted in the cancel
+  // cycle itself.
+  assign engine_quiet = engine_idle_i && !hi_cancel_o;
+  assign dec_advance = dec_skip || ((finish || dec_pending_q) && engine_quiet);
   assign dec_ready = (engine_q == EngIdle) && !dec_pending_q &&
                      (half_state_q[dec_ptr_q] == ALC_HALF_READY);
   assign dec_skip = dec_ready && ((status_q[dec_ptr_q] != ALC_ST_OK) || abort_i[dec_ptr_q]);
@@ -392,7 +400,7 @@ module alc_core_ctrl
       if (dec_advance) begin
         dec_ptr_q <= !dec_ptr_q;
       end
-      dec_pending_q <= (finish || dec_pending_q) && !engine_idle_i;
+      dec_pending_q <= (finish || dec_pending_q) && !engine_quiet;
       if (drain_done_i) begin
         drain_ptr_q <= !drain_ptr_q;
       end
@@ -452,6 +460,7 @@ module alc_core_ctrl
   `ALC_ASSERT_IMPLY(a_finish_decoding, finish, half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
   `ALC_ASSERT_IMPLY(a_start_engine_idle, dec_start, engine_idle_i)
   `ALC_ASSERT_IMPLY(a_pending_idle, dec_pending_q, engine_q == EngIdle)
+  `ALC_ASSERT_IMPLY(a_pending_ctx_held, dispatch && dec_pending_q, disp_ptr_q != dec_ptr_q)
   `ALC_ASSERT_IMPLY(a_load_we_taken, load_we_i, load_taken_q)
   `ALC_ASSERT_IMPLY(a_load_done_taken, load_done_i, load_taken_q)
   `ALC_ASSERT_IMPLY(a_drain_done_owner, drain_done_i,

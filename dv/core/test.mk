@@ -4,7 +4,8 @@
 
 # Seed cases of make regress: name, build, test and seed. A case listed as
 # core/NAME in the known failures does not fail the target.
-CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063
+CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063 \
+                   abort_seed1042:c512:abort:1042
 
 .PHONY: test-core
 
