@@ -355,12 +355,13 @@ An aborted half follows its state. A LOADING half ends when alc_derm reports
 ABORTED. A READY half becomes DECODED with status ABORTED in its decode turn.
 A DECODING half cancels the SISO, the fetch and the CRC pass and becomes
 DECODED with status ABORTED. The SISO flush and a permutation start-up in
-progress still read the half's context for up to about 12 cycles, so the
-decode pointer stays on the half until both have ended, and the half takes
-no new job before then even when it has already been drained. DECODED and DRAINING halves are left to alc_enc
-and alc_out, which stop at their next couple, wait for every write response
-and hand over a record with ABORTED or TIMEOUT. The other half is never
-disturbed. An aborted job reports zero half-iterations.
+progress still read the half's context for a few cycles, so the decode
+pointer stays on the half until both have ended, and the half takes no new
+job before then even when it has already been drained. DECODED and DRAINING
+halves are left to alc_enc and alc_out, which stop at their next couple,
+wait for every write response and hand over a record with ABORTED or
+TIMEOUT. The other half is never disturbed. An aborted job reports zero
+half-iterations.
 
 5.3 Decision writes (towards alc_enc_acc)
 -----------------------------------------

@@ -1129,6 +1129,8 @@ abort_seed1062         test-core    a_perm_cfg_reduce failed in the alc_perm of
                                     alc_core_fetch, passes with the fix below
 abort_seed1063         test-core    a_start_engine_idle failed in alc_core_ctrl,
                                     passes with the fix below
+abort_seed1042         test-core    passes, but a_start_engine_idle fails on
+                                    the RTL of commit 5fa0035 (fixed below)
 prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
                                     (known failure)
 =====================  ===========  ==============================================
@@ -1136,11 +1138,13 @@ prio_seed1079          test-ctrl    no ring 0 job overtook a waiting ring 3 job
 In both tb_core cases a DECODING half is aborted near the end of a
 half-iteration, 82 cycles after its start at N = 81 and 204 cycles after it
 at N = 125, while the other half is LOADING or READY. The assertion fails 11
-and 6 cycles after the abort rises.
+and 6 cycles after the abort rises. In the tb_ctrl case the priority rule
+held on every dispatch, but the situation that the test requires, a ring 0
+job dispatched ahead of a ring 3 job waiting for a core, did not arise.
 
-Both were faults of alc_core_ctrl. In abort_seed1062 the abort came just after
-the decoder 1 pass had started the permutation for decoder 2. The decode
-pointer correctly waited for the 12-cycle reduction, but the aborted half was
+Both tb_core failures were faults of alc_core_ctrl. In abort_seed1062 the
+abort came just after the decoder 1 pass had started the permutation for
+decoder 2. The decode pointer correctly waited for the 12-cycle reduction, but the aborted half was
 drained and freed within 5 cycles and took a new job, whose context then
 replaced the one under reduction. Dispatch into the half that the decode
 pointer still holds is now refused until the engine is idle. In
@@ -1152,9 +1156,7 @@ during a flush, because it discards the forward results of such a step.
 The cancel cycle no longer counts as idle. On the RTL of commit 5fa0035 the
 second fault no longer shows at seed 1063, so seed 1042, which still shows
 it there, was added as abort_seed1042. With the fix, seeds 1000 to 1200 of
-tb_core abort at 512 couples pass, against 193 of 201 before it. In the tb_ctrl case the priority rule
-held on every dispatch, but the situation that the test requires, a ring 0
-job dispatched ahead of a ring 3 job waiting for a core, did not arise.
+tb_core abort at 512 couples pass, against 193 of 201 before it.
 
 The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
 06ca802, on the shared 8-core machine beside a layout run. The first ran
