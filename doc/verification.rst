@@ -76,8 +76,8 @@ test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model,
                    sw/alc_regs.h against rtl/alc_pkg.sv
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large, cycles, seed cases abort_seed1062
-                   and abort_seed1063
+                   abort, large, cycles, seed cases abort_seed1042,
+                   abort_seed1062 and abort_seed1063
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
                    hold, late_write, write_gap
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
@@ -1124,10 +1124,12 @@ random_seed1022        test-top     passes with the scoreboard corrected
 random_seed1084        test-top     passes with the scoreboard corrected
 memstress_seed1009     test-top     passes with the scoreboard corrected
 axi_err_soak_seed1092  test-top     passes with the scoreboard corrected
-abort_seed1062         test-core    a_perm_cfg_reduce fails in the alc_perm of
-                                    alc_core_fetch (known failure)
-abort_seed1063         test-core    a_start_engine_idle fails in alc_core_ctrl
-                                    (known failure)
+abort_seed1062         test-core    a_perm_cfg_reduce failed in the alc_perm of
+                                    alc_core_fetch, passes with the fix below
+abort_seed1063         test-core    a_start_engine_idle failed in alc_core_ctrl,
+                                    passes with the fix below
+abort_seed1042         test-core    passes, but a_start_engine_idle fails on
+                                    the RTL of commit 5fa0035 (fixed below)
 prio_seed1079          test-ctrl    passes with the test corrected
 =====================  ===========  ==============================================
 
@@ -1156,6 +1158,22 @@ last beat) is reached in the first phase, so check_priority keeps it as
 written. With the direct path of alc_jobq and a_jobq_disp_lowest removed on
 a copy of the RTL, the stalled phase failed at its second release while
 check_priority held. On the present RTL prio passed on seeds 1000 to 1200.
+
+Both tb_core failures were faults of alc_core_ctrl. In abort_seed1062 the
+abort came just after the decoder 1 pass had started the permutation for
+decoder 2. The decode pointer correctly waited for the 12-cycle reduction, but the aborted half was
+drained and freed within 5 cycles and took a new job, whose context then
+replaced the one under reduction. Dispatch into the half that the decode
+pointer still holds is now refused until the engine is idle. In
+abort_seed1063 the abort came after the SISO had sent its last result, when
+the SISO and the fetch were idle. Both raise their flush flags only in the
+cycle after the cancel, so the pointer moved on in the cancel cycle and the
+READY half started while the SISO flushed. The SISO must accept no step
+during a flush, because it discards the forward results of such a step.
+The cancel cycle no longer counts as idle. On the RTL of commit 5fa0035 the
+second fault no longer shows at seed 1063, so seed 1042, which still shows
+it there, was added as abort_seed1042. With the fix, seeds 1000 to 1200 of
+tb_core abort at 512 couples pass, against 193 of 201 before it.
 
 The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
 06ca802, on the shared 8-core machine beside a layout run. The first ran
