@@ -12,6 +12,7 @@ alc_csr_prof.sv
 alc_csr_ring.sv
 alc_csr.sv
 alc_jobq_fetch.sv
+alc_jobq_valid_ends.sv
 alc_jobq_valid.sv
 alc_jobq_cmpl.sv
 alc_jobq.sv

@@ -171,6 +171,7 @@ module alc_jobq_valid
   logic      [NumAddrs-1:0]               beat_addr_used;
   logic                                   beat_addr_bad;
   logic      [NumAddrs-1:0]               beat_top;
+  logic      [NumAddrs-1:0]               top_q;
 
   // The beat is repeated across a whole descriptor, so each address field
   // can be named in place and is valid in the beat that carries it.
@@ -271,233 +272,53 @@ module alc_jobq_valid
   // Stream ends
   // ==========================================================================
 
-  localparam int unsigned ValuesWidth = $clog2(MaxValues + 1);
-  localparam int unsigned BitsWidth = $clog2(ALC_LLR_W * MaxValues + 1);
-  localparam int unsigned CountWidth = $clog2(ALC_NUM_STREAMS * ALC_MASK_LEN + 1);
-  localparam int unsigned LaneWidth = $clog2(ALC_MASK_LEN + 1);
-  localparam int unsigned EndStepWidth = $clog2(ValueWidth + 1);
+  logic                               period_take;
+  logic                               pattern_take;
+  logic                               head_pass;
+  logic                               head_take;
+  logic [NumAddrs-1:0][SpanWidth-1:0] stream_base;
+  logic                               ends_done;
+  logic                               ends_bad;
 
-  typedef enum logic [2:0] {
-    E_IDLE,
-    E_DIVIDE,
-    E_PATTERNS,
-    E_MULTIPLY,
-    E_SUM,
-    E_WIDTH,
-    E_CHECK,
-    E_DONE
-  } end_state_e;
-
-  // lanes below count, so every lane for a count of ALC_MASK_LEN or more
-  function automatic logic [ALC_MASK_LEN-1:0] low_lanes(input logic [ALC_PERIOD_W-1:0] count);
-    logic [ALC_MASK_LEN-1:0] lanes;
-    for (int unsigned lane = 0; lane < ALC_MASK_LEN; lane++) begin
-      lanes[lane] = (ALC_PERIOD_W'(lane) < count);
-    end
-    return lanes;
-  endfunction
-
-  function automatic logic [LaneWidth-1:0] lane_count(input logic [ALC_MASK_LEN-1:0] lanes);
-    logic [LaneWidth-1:0] count;
-    count = '0;
-    for (int unsigned lane = 0; lane < ALC_MASK_LEN; lane++) begin
-      count = count + LaneWidth'(lanes[lane]);
-    end
-    return count;
-  endfunction
-
-  end_state_e                    end_state_q;
-  logic       [EndStepWidth-1:0] end_step_q;
-  logic       [  ValueWidth-1:0] quot_q;
-  logic       [ALC_PERIOD_W-1:0] part_q;
-  logic       [  CountWidth-1:0] full_count_q;
-  logic       [  CountWidth-1:0] head_count_q;
-  logic       [ ValuesWidth-1:0] values_q;
-  logic       [ ValuesWidth-1:0] code_bits_q;
-  logic       [   BitsWidth-1:0] llr_bits_q;
-  logic       [    NumAddrs-1:0] top_q;
-  logic                          end_bad_q;
-
-  logic       [EndStepWidth-1:0] end_index;
-  logic                          div_start;
-  logic       [  ALC_PERIOD_W:0] div_shifted;
-  logic                          div_fits;
-  logic                          full_take;
-  logic                          head_pass;
-  logic                          head_take;
-  logic       [   LaneWidth-1:0] lane_ones;
-  logic       [   LaneWidth-1:0] lane_ones_q;
-  logic                          full_add_q;
-  logic                          head_add_q;
-  logic       [  ValueWidth-1:0] n_bits;
-  logic       [ ValuesWidth-1:0] values_sum;
-  logic       [ ValuesWidth-1:0] six_n;
-  logic       [             2:0] span_index;
-  logic                          span_used;
-  logic       [   SpanWidth-1:0] span_base;
-  logic       [   BitsWidth-1:0] span_bits;
-  logic       [     SpanWidth:0] span_end;
-
-  assign end_index = end_step_q - 1'b1;
-  assign div_start = ret_take && (ret_step_q == StepWidth'(StepMaskPer));
-  assign full_take = ret_take && (ret_step_q >= StepWidth'(StepPattern0)) &&
-                     (ret_step_q < StepWidth'(StepCircRow));
+  // returned words that the end check counts
+  assign period_take = ret_take && (ret_step_q == StepWidth'(StepMaskPer));
+  assign pattern_take = ret_take && (ret_step_q >= StepWidth'(StepPattern0)) &&
+                        (ret_step_q < StepWidth'(StepCircRow));
   assign head_pass = (ret_step_q >= StepWidth'(StepHead0));
   assign head_take = ret_take && head_pass;
 
-  // N by the mask period, one quotient bit per cycle
-  assign n_bits = ValueWidth'(ctx_q.n_couples);
-  assign div_shifted = {part_q, n_bits[end_index]};
-  assign div_fits = (div_shifted >= {1'b0, ctx_q.mask.period});
-
-  // The patterns are read twice and share one count, the lanes of a whole
-  // period first and then the lanes before N mod period. The count is
-  // registered before it is added, because the word comes from the profile RAM.
-  assign lane_ones = lane_count(prof_rd_data_i & low_lanes(head_pass ? part_q : ctx_q.mask.period));
-
-  assign values_sum = values_q + ValuesWidth'(head_count_q);
-  assign six_n = ValuesWidth'({ctx_q.n_couples, 2'b0}) + ValuesWidth'({ctx_q.n_couples, 1'b0});
-
-  // one used stream per step, the code stream first
+  // stream starts inside their top block, llr_addr first
   always_comb begin
-    span_index = 3'(end_index);
-    if (span_index < 3'(ALC_MAX_REPLICAS)) begin
-      span_used = (span_index < ctx_q.replicas);
-      span_base = ctx_q.llr_addr[2'(span_index)][4+:SpanWidth];
-      span_bits = llr_bits_q;
-    end else if (span_index == 3'(ALC_MAX_REPLICAS)) begin
-      span_used = 1'b1;
-      span_base = ctx_q.dec_addr[4+:SpanWidth];
-      span_bits = BitsWidth'({ctx_q.n_couples, 1'b0});
-    end else begin
-      span_used = (ctx_q.reenc_mode != ALC_REENC_OFF);
-      span_base = ctx_q.code_addr[4+:SpanWidth];
-      span_bits = BitsWidth'(code_bits_q);
+    for (int unsigned replica = 0; replica < ALC_MAX_REPLICAS; replica++) begin
+      stream_base[replica] = ctx_q.llr_addr[replica][4+:SpanWidth];
     end
-    span_end = (SpanWidth + 1)'(span_base) + (SpanWidth + 1)'(span_bits >> 7) +
-               (SpanWidth + 1)'(span_bits[6:0] != '0);
+    stream_base[ALC_MAX_REPLICAS]   = ctx_q.dec_addr[4+:SpanWidth];
+    stream_base[ALC_MAX_REPLICAS+1] = ctx_q.code_addr[4+:SpanWidth];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_state_q <= E_IDLE;
-      end_step_q  <= '0;
-      full_add_q  <= 1'b0;
-      head_add_q  <= 1'b0;
-    end else if (desc_take) begin
-      end_state_q <= E_IDLE;
-      full_add_q  <= 1'b0;
-      head_add_q  <= 1'b0;
-    end else begin
-      full_add_q <= full_take;
-      head_add_q <= head_take;
-
-      unique case (end_state_q)
-        E_IDLE: begin
-          if (div_start) begin
-            end_step_q  <= EndStepWidth'(ValueWidth);
-            end_state_q <= E_DIVIDE;
-          end
-        end
-
-        E_DIVIDE: begin
-          end_step_q <= end_step_q - 1'b1;
-          if (end_step_q == EndStepWidth'(1)) begin
-            end_state_q <= E_PATTERNS;
-          end
-        end
-
-        E_PATTERNS: begin
-          if (read_done) begin
-            end_step_q  <= EndStepWidth'(CountWidth);
-            end_state_q <= E_MULTIPLY;
-          end
-        end
-
-        E_MULTIPLY: begin
-          end_step_q <= end_step_q - 1'b1;
-          if (end_step_q == EndStepWidth'(1)) begin
-            end_state_q <= E_SUM;
-          end
-        end
-
-        E_SUM: begin
-          end_step_q  <= EndStepWidth'($bits(ctx_q.llr_width));
-          end_state_q <= E_WIDTH;
-        end
-
-        E_WIDTH: begin
-          end_step_q <= end_step_q - 1'b1;
-          if (end_step_q == EndStepWidth'(1)) begin
-            end_step_q  <= EndStepWidth'(NumAddrs);
-            end_state_q <= E_CHECK;
-          end
-        end
-
-        // the addresses are complete once the last address beat is in
-        E_CHECK: begin
-          if (addrs_done_q) begin
-            end_step_q <= end_step_q - 1'b1;
-            if (end_step_q == EndStepWidth'(1)) begin
-              end_state_q <= E_DONE;
-            end
-          end
-        end
-
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // the quotient, counts and lengths are payload behind end_state_q
-  always_ff @(posedge clk_i) begin
-    if (div_start) begin
-      part_q       <= '0;
-      full_count_q <= '0;
-      head_count_q <= '0;
-    end else if (end_state_q == E_DIVIDE) begin
-      part_q <= div_fits ? ALC_PERIOD_W'(div_shifted - {1'b0, ctx_q.mask.period}) :
-                           ALC_PERIOD_W'(div_shifted);
-      quot_q <= {quot_q[ValueWidth-2:0], div_fits};
-    end
-
-    // transmitted values per period and before phase N mod period
-    lane_ones_q <= lane_ones;
-    if (full_add_q) begin
-      full_count_q <= full_count_q + CountWidth'(lane_ones_q);
-    end
-    if (head_add_q) begin
-      head_count_q <= head_count_q + CountWidth'(lane_ones_q);
-    end
-
-    // quotient times values per period, then the values before the phase
-    if (read_done) begin
-      values_q <= '0;
-    end else if (end_state_q == E_MULTIPLY) begin
-      values_q <= (values_q << 1) +
-        (full_count_q[$clog2(CountWidth)'(end_index)] ? ValuesWidth'(quot_q) : '0);
-    end else if (end_state_q == E_SUM) begin
-      values_q <= values_sum;
-    end
-
-    if (end_state_q == E_SUM) begin
-      code_bits_q <= (ctx_q.reenc_mode == ALC_REENC_MOTHER) ? six_n : values_sum;
-      llr_bits_q  <= '0;
-      end_bad_q   <= 1'b0;
-    end
-
-    // values times LLR width, one width bit per cycle
-    if (end_state_q == E_WIDTH) begin
-      llr_bits_q <= (llr_bits_q << 1) +
-                    (ctx_q.llr_width[2'(end_index)] ? BitsWidth'(values_q) : '0);
-    end
-
-    if ((end_state_q == E_CHECK) && addrs_done_q && span_used && top_q[span_index] &&
-        (span_end > (SpanWidth + 1)'(1 << SpanWidth))) begin
-      end_bad_q <= 1'b1;
-    end
-  end
+  alc_jobq_valid_ends #(
+    .MAX_COUPLES(MAX_COUPLES)
+  ) u_ends (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .take_i        (desc_take),
+    .period_take_i (period_take),
+    .pattern_take_i(pattern_take),
+    .head_take_i   (head_take),
+    .head_pass_i   (head_pass),
+    .word_i        (prof_rd_data_i[ALC_MASK_LEN-1:0]),
+    .read_done_i   (read_done),
+    .addrs_done_i  (addrs_done_q),
+    .n_couples_i   (ctx_q.n_couples),
+    .period_i      (ctx_q.mask.period),
+    .llr_width_i   (ctx_q.llr_width),
+    .replicas_i    (ctx_q.replicas),
+    .reenc_mode_i  (ctx_q.reenc_mode),
+    .base_i        (stream_base),
+    .top_i         (top_q),
+    .done_o        (ends_done),
+    .bad_o         (ends_bad)
+  );
 
   // ==========================================================================
   // Verdict
@@ -575,7 +396,7 @@ module alc_jobq_valid
       verdict = ALC_ST_BAD_PERMUTATION;
     end else if (circ_bad) begin
       verdict = ALC_ST_BAD_CIRCULATION;
-    end else if (static_q.addr_bad || end_bad_q) begin
+    end else if (static_q.addr_bad || ends_bad) begin
       verdict = ALC_ST_BAD_ADDRESS;
     end else begin
       verdict = ALC_ST_OK;
@@ -631,8 +452,7 @@ module alc_jobq_valid
   assign prof_rd_addr_o = {profile_q, step_word(req_step_q, mask_idx_q, rem_result[0])};
   assign req_fire = prof_rd_valid_o && prof_rd_ready_i;
   assign read_done = ret_take && (ret_step_q == StepWidth'(NumSteps - 1));
-  assign verdict_ready = (state_q == V_CHECK) && gcd_done && !gcd_busy && addrs_done_q &&
-                         (end_state_q == E_DONE);
+  assign verdict_ready = (state_q == V_CHECK) && gcd_done && !gcd_busy && addrs_done_q && ends_done;
 
   // dropped once the last table word sits in the context
   assign prof_drop_o = read_done;
@@ -828,8 +648,7 @@ module alc_jobq_valid
   `ALC_ASSERT_IMPLY(a_valid_check_steps, state_q == V_CHECK, rems_ready)
   `ALC_ASSERT_IMPLY(a_valid_beat_after_take, desc_beat_valid_i, !desc_take)
   `ALC_ASSERT_IMPLY(a_valid_beat_address, desc_beat_valid_i, desc_beat_index_i != '0)
-  `ALC_ASSERT_IMPLY(a_valid_divide_first, full_take || head_take, end_state_q == E_PATTERNS)
-  `ALC_ASSERT_IMPLY(a_valid_ends_checked, verdict_ready, end_state_q == E_DONE)
+  `ALC_ASSERT_IMPLY(a_valid_ends_checked, verdict_ready, ends_done)
 
   // the checks use none of these bits
   logic unused_bits;

@@ -17,7 +17,8 @@ $(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*) $(COV_SV)
 	  -CFLAGS -O1 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(@D) -o Vtb_ctrl \
 	  rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv rtl/alc_rem.sv \
 	  rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv \
-	  rtl/alc_jobq_fetch.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv \
+	  rtl/alc_jobq_fetch.sv rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv \
+	  rtl/alc_jobq.sv \
 	  dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 

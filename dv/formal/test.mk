@@ -43,7 +43,7 @@ formal:
 	    dma_rd) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_dma_rd.sv";; \
 	    dma_wr) srcs="$$dma rtl/alc_dma_wr.sv";; \
 	    jobq) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_jobq_fetch.sv \
-	      rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv";; \
+	      rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv";; \
 	  esac; \
 	  log=$$out/sim/$$t.log; \
 	  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \

@@ -23,7 +23,7 @@ declare -A target=(
   [alc_fifo.sv]=test-dma [alc_rr_arb.sv]=test-dma
   [alc_csr.sv]=test-ctrl [alc_csr_prof.sv]=test-ctrl [alc_csr_ring.sv]=test-ctrl
   [alc_jobq.sv]=test-ctrl [alc_jobq_cmpl.sv]=test-ctrl
-  [alc_jobq_fetch.sv]=test-ctrl [alc_jobq_valid.sv]=test-ctrl
+  [alc_jobq_fetch.sv]=test-ctrl [alc_jobq_valid.sv]=test-ctrl [alc_jobq_valid_ends.sv]=test-ctrl
   [alc_gcd.sv]=test-ctrl [alc_rem.sv]=test-ctrl
   [alc_derm.sv]=test-slice [alc_derm_ctrl.sv]=test-slice [alc_derm_unpack.sv]=test-slice
   [alc_derm_sum.sv]=test-slice [alc_derm_depuncture.sv]=test-slice
