@@ -6,13 +6,15 @@ Allalin-CTC unit interfaces
 ============
 
 alc_top instances one alc_csr, one alc_jobq, one alc_dma and NUM_CORES
-alc_slice wrappers. Each alc_slice contains alc_derm, alc_core, alc_enc_acc,
-alc_enc and alc_out. alc_derm contains alc_derm_ctrl, alc_derm_unpack,
-alc_derm_sum and alc_derm_depuncture (section 9). alc_core contains alc_siso
-and one alc_perm. alc_siso contains the forward pass (alc_siso_fwd), the
-backward prologue (alc_siso_acq), the boundary RAM (alc_siso_bound), the
-backward recursion and alc_ext. Each of the three children holds one
-alc_acs. alc_enc contains its own alc_perm.
+alc_slice wrappers. alc_jobq contains alc_jobq_fetch, alc_jobq_valid and
+alc_jobq_cmpl, and alc_jobq_valid contains alc_rem, alc_gcd and the
+stream-end check alc_jobq_valid_ends (section 3). Each alc_slice contains
+alc_derm, alc_core, alc_enc_acc, alc_enc and alc_out. alc_derm contains
+alc_derm_ctrl, alc_derm_unpack, alc_derm_sum and alc_derm_depuncture
+(section 9). alc_core contains alc_siso and one alc_perm. alc_siso contains
+the forward pass (alc_siso_fwd), the backward prologue (alc_siso_acq), the
+boundary RAM (alc_siso_bound), the backward recursion and alc_ext. Each of
+the three children holds one alc_acs. alc_enc contains its own alc_perm.
 
 .. code-block:: text
 
@@ -20,6 +22,12 @@ alc_acs. alc_enc contains its own alc_perm.
    |-- alc_rst_sync
    |-- alc_csr ------------ AXI4-Lite subordinate, profile RAM
    |-- alc_jobq ----------- rings, validation, dispatch, records
+   |   |-- alc_jobq_fetch --- descriptor prefetch and queues per ring
+   |   |-- alc_jobq_valid --- descriptor checks, profile copy
+   |   |   |-- alc_rem
+   |   |   |-- alc_gcd
+   |   |   `-- alc_jobq_valid_ends - stream lengths, end addresses
+   |   `-- alc_jobq_cmpl ---- record queue, completion ring writes
    |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
    `-- alc_slice [c]
        |-- alc_derm ------- LLR fetch and unpack into the LOADING half
@@ -242,6 +250,43 @@ reference held. alc_jobq holds at most one reference at any time, because it
 validates one descriptor at a time and drops the reference before the next
 take. alc_csr therefore keeps the referenced profile rather than a count per
 profile, and REFS reads 0 or 1.
+
+The stream lengths and the end-address check are placed in
+alc_jobq_valid_ends, beside the remainders and the gcd of alc_jobq_valid.
+It divides N by the mask period one quotient bit per cycle, counts the
+transmitted values of both pattern reads, and then forms the values and
+LLR bits of every stream by shift and add. Once the last address beat is
+in, the used streams are checked one per cycle, and the verdict of
+alc_jobq_valid waits for the last of them. The links are given in the
+table below.
+
+.. list-table:: alc_jobq_valid towards alc_jobq_valid_ends
+   :header-rows: 1
+
+   * - signal
+     - dir at ends
+     - meaning
+   * - take_i
+     - in
+     - a descriptor is taken, and the check restarts
+   * - period_take_i, pattern_take_i, head_take_i, head_pass_i
+     - in
+     - the mask period word, a pattern word of the first or the second read returns, the second read is under way
+   * - word_i[32]
+     - in
+     - the returned profile word
+   * - read_done_i, addrs_done_i
+     - in
+     - the last table word and the last address beat are in
+   * - n_couples_i, period_i, llr_width_i, replicas_i, reenc_mode_i
+     - in
+     - job fields from the validation context
+   * - base_i[6], top_i[6]
+     - in
+     - start beat of each stream inside its block of the largest stream size, and whether that block is the last below 2^ADDR_WIDTH, llr_addr first
+   * - done_o, bad_o
+     - out
+     - every used stream is checked, and one of them ends past 2^ADDR_WIDTH
 
 4. alc_jobq and alc_slice
 =========================

@@ -607,51 +607,55 @@ the test of its area in the target map of draw.sh. alc_dma only connects
 its read and write halves, and the macro wrappers only pick an ASAP7 macro
 by shape, so these three files hold no line of logic.
 
-=====================  =====  =======  ========  ====  ========  ==========
-File                   Lines  Control  Datapath  Rows  Required  Test
-=====================  =====  =======  ========  ====  ========  ==========
-alc_acs.sv               297        8        13     2         1  test-siso
-alc_core.sv              636       26         8     1         2  test-core
-alc_core_crc.sv          286       33        12     0         1  test-core
-alc_core_ctrl.sv         469       75         8     2         2  test-core
-alc_core_fetch.sv        330       35        18     1         2  test-core
-alc_crc.sv                84        6         3     0         1  test-slice
-alc_csr.sv               720       61        43     3         2  test-ctrl
-alc_csr_prof.sv          163       15         3     1         1  test-ctrl
-alc_csr_ring.sv          161       12         6     1         1  test-ctrl
-alc_derm.sv              889      113        63     7         2  test-slice
-alc_dma.sv               141        0         0     0         0  test-dma
-alc_dma_rd.sv            606       62        13     1         2  test-dma
-alc_dma_wr.sv            328       23         4     2         2  test-dma
-alc_enc.sv               493       42        14     1         2  test-slice
-alc_enc_acc.sv           259       12        10     2         1  test-slice
-alc_ext.sv               254       11         7     1         1  test-siso
-alc_fifo.sv               65        8         2     1         1  test-dma
-alc_gcd.sv                76       15         4     1         1  test-ctrl
-alc_jobq.sv              413       25         9     2         2  test-ctrl
-alc_jobq_cmpl.sv         305       24         8     2         2  test-ctrl
-alc_jobq_fetch.sv        611       71        33     4         2  test-ctrl
-alc_jobq_valid.sv        580       81        41     3         2  test-ctrl
-alc_out.sv               609       75        27     0         2  test-slice
-alc_perm.sv              296       19        12     1         1  test-core
-alc_pkg.sv               678        4         8     2         2  test-top
-alc_ram_1r1w.sv          210        6         4     1         1  test-ram
-alc_ram_1r1w_macro.sv     67        0         0     0         0  test-ram
-alc_ram_1rw.sv           164        4         2     1         1  test-ram
-alc_ram_1rw_macro.sv      64        0         0     0         0  test-ram
-alc_rem.sv                91       10         3     1         1  test-ctrl
-alc_rr_arb.sv             54        5         5     1         1  test-dma
-alc_rst_sync.sv           32        0         1     1         1  test-top
-alc_siso.sv              834      114        21     2         2  test-siso
-alc_slice.sv             450       21         8     0         2  test-top
-alc_top.sv               413       20         0     2         2  test-top
-=====================  =====  =======  ========  ====  ========  ==========
+======================  =====  =======  ========  ====  ========  ==========
+File                    Lines  Control  Datapath  Rows  Required  Test
+======================  =====  =======  ========  ====  ========  ==========
+alc_acs.sv                297        8        13     2         1  test-siso
+alc_core.sv               636       26         8     1         2  test-core
+alc_core_crc.sv           286       33        12     0         1  test-core
+alc_core_ctrl.sv          469       75         8     2         2  test-core
+alc_core_fetch.sv         330       35        18     1         2  test-core
+alc_crc.sv                 84        6         3     0         1  test-slice
+alc_csr.sv                720       61        43     3         2  test-ctrl
+alc_csr_prof.sv           163       15         3     1         1  test-ctrl
+alc_csr_ring.sv           161       12         6     1         1  test-ctrl
+alc_derm.sv               889      113        63     7         2  test-slice
+alc_dma.sv                141        0         0     0         0  test-dma
+alc_dma_rd.sv             606       62        13     1         2  test-dma
+alc_dma_wr.sv             328       23         4     2         2  test-dma
+alc_enc.sv                493       42        14     1         2  test-slice
+alc_enc_acc.sv            259       12        10     2         1  test-slice
+alc_ext.sv                254       11         7     1         1  test-siso
+alc_fifo.sv                65        8         2     1         1  test-dma
+alc_gcd.sv                 76       15         4     1         1  test-ctrl
+alc_jobq.sv               413       25         9     2         2  test-ctrl
+alc_jobq_cmpl.sv          305       24         8     2         2  test-ctrl
+alc_jobq_fetch.sv         611       71        33     4         2  test-ctrl
+alc_jobq_valid.sv         657       92        42     3         2  test-ctrl
+alc_jobq_valid_ends.sv    288       39        15     0         1  test-ctrl
+alc_out.sv                609       75        27     0         2  test-slice
+alc_perm.sv               296       19        12     1         1  test-core
+alc_pkg.sv                678        4         8     2         2  test-top
+alc_ram_1r1w.sv           210        6         4     1         1  test-ram
+alc_ram_1r1w_macro.sv      67        0         0     0         0  test-ram
+alc_ram_1rw.sv            164        4         2     1         1  test-ram
+alc_ram_1rw_macro.sv       64        0         0     0         0  test-ram
+alc_rem.sv                 91       10         3     1         1  test-ctrl
+alc_rr_arb.sv              54        5         5     1         1  test-dma
+alc_rst_sync.sv            32        0         1     1         1  test-top
+alc_siso.sv               834      114        21     2         2  test-siso
+alc_slice.sv              450       21         8     0         2  test-top
+alc_top.sv                413       20         0     2         2  test-top
+======================  =====  =======  ========  ====  ========  ==========
 
 The 50 rows are 25 control and 25 datapath rows. Eight files hold fewer
 rows than the rules require, because they were being split or changed when
 rows 41 to 60 were drawn: alc_core, alc_core_crc, alc_core_fetch, alc_crc,
 alc_dma_rd, alc_enc, alc_out and alc_slice. They need ten more rows, five
 of each class, to be drawn with MUTANTS_FILE in the same way.
+alc_jobq_valid_ends was split from alc_jobq_valid after the last draw and
+holds no row yet. It needs one, drawn with
+MUTANTS_FILE=rtl/alc_jobq_valid_ends.sv.
 
 Two targets exist for mutant rows alone. test-mutkill builds the slice
 testbenches of test-slice and stops each run at its first error.
@@ -710,7 +714,11 @@ was drawn from. Their text is unchanged, except that row 13 now inverts the
 port start_i of alc_derm_unpack, which is the same start signal under its
 port name. When alc_siso was split, row 1 stayed in alc_siso and row 3
 moved to alc_siso_fwd, where its register is named done_win_q. The moved
-rows were run again with dv/mutants/run.sh.
+rows were run again with dv/mutants/run.sh. When the stream-end check of
+alc_jobq_valid was moved into alc_jobq_valid_ends, rows 32, 34 and 40
+stayed in alc_jobq_valid with their text unchanged, and rows 34 and 40
+moved to lines 198 and 429. The three rows were run again with
+bash dv/mutants/run.sh -j 1 32 34 40, and all three were killed.
 Rows 12, 14, 19, 20, 21, 29 and 31 of the first draw had left the table
 before its first run, because their lines were gone by then.
 
@@ -742,11 +750,11 @@ Row   Line                         Test          Status    Result
 30    alc_perm.sv:66               test-core     enabled   killed
 32    alc_jobq_valid.sv:158        test-ctrl     enabled   killed
 33    alc_derm_ctrl.sv:340         test-slice    enabled   killed
-34    alc_jobq_valid.sv:197        test-ctrl     enabled   killed
+34    alc_jobq_valid.sv:198        test-ctrl     enabled   killed
 37    alc_derm_ctrl.sv:369         test-slice    enabled   killed
 38    alc_core_ctrl.sv:278         test-core     enabled   killed
 39    alc_core_fetch.sv:232        test-core     enabled   killed
-40    alc_jobq_valid.sv:608        test-ctrl     enabled   killed
+40    alc_jobq_valid.sv:429        test-ctrl     enabled   killed
 ====  ===========================  ============  ========  ========
 
 Rows 41 to 60 were committed before their first run and then run with
