@@ -624,26 +624,31 @@ control as datapath rows.
 The rows of every RTL file are given below, with its lines of logic as
 bash dv/mutants/draw.sh -l counts them, the rows that the rules require and
 the test of its area in the target map of draw.sh. alc_dma only connects
-its read and write halves, and the macro wrappers only pick an ASAP7 macro
-by shape, so these three files hold no line of logic.
+its read and write halves, alc_derm only connects its four units, and the
+macro wrappers only pick an ASAP7 macro by shape, so these four files hold
+no line of logic.
 
-======================  =====  =======  ========  ====  ========  ==========
+======================  =====  =======  ========  ====  ========  ================
 File                    Lines  Control  Datapath  Rows  Required  Test
-======================  =====  =======  ========  ====  ========  ==========
+======================  =====  =======  ========  ====  ========  ================
 alc_acs.sv                297        8        13     2         1  test-siso
-alc_core.sv               636       26         8     1         2  test-core
-alc_core_crc.sv           286       33        12     0         1  test-core
-alc_core_ctrl.sv          469       75         8     2         2  test-core
-alc_core_fetch.sv         330       35        18     1         2  test-core
-alc_crc.sv                 84        6         3     0         1  test-slice
+alc_core.sv               636       26         8     2         2  test-core
+alc_core_crc.sv           288       33        12     1         1  test-core
+alc_core_ctrl.sv          478       77         8     2         2  test-core
+alc_core_fetch.sv         330       35        18     2         2  test-core
+alc_crc.sv                 84        6         3     1         1  test-slice
 alc_csr.sv                720       61        43     3         2  test-ctrl
 alc_csr_prof.sv           163       15         3     1         1  test-ctrl
 alc_csr_ring.sv           161       12         6     1         1  test-ctrl
-alc_derm.sv               889      113        63     7         2  test-slice
-alc_dma.sv                141        0         0     0         0  test-dma
-alc_dma_rd.sv             606       62        13     1         2  test-dma
+alc_derm.sv               198        0         0     0         0  test-slice
+alc_derm_ctrl.sv          467       56        30     6         2  test-slice
+alc_derm_depuncture.sv    200       20         9     1         1  test-slice
+alc_derm_sum.sv           185        5         6     1         1  test-slice
+alc_derm_unpack.sv        236       33        19     1         1  test-slice
+alc_dma.sv                143        0         0     0         0  test-dma
+alc_dma_rd.sv             658       62        13     2         2  test-dma
 alc_dma_wr.sv             328       23         4     2         2  test-dma
-alc_enc.sv                493       42        14     1         2  test-slice
+alc_enc.sv                493       42        14     2         2  test-slice
 alc_enc_acc.sv            259       12        10     2         1  test-slice
 alc_ext.sv                254       11         7     1         1  test-siso
 alc_fifo.sv                65        8         2     1         1  test-dma
@@ -651,9 +656,9 @@ alc_gcd.sv                 76       15         4     1         1  test-ctrl
 alc_jobq.sv               413       25         9     2         2  test-ctrl
 alc_jobq_cmpl.sv          305       24         8     2         2  test-ctrl
 alc_jobq_fetch.sv         611       71        33     4         2  test-ctrl
-alc_jobq_valid.sv         657       92        42     3         2  test-ctrl
-alc_jobq_valid_ends.sv    288       39        15     0         1  test-ctrl
-alc_out.sv                609       75        27     0         2  test-slice
+alc_jobq_valid.sv         660       92        42     3         2  test-ctrl
+alc_jobq_valid_ends.sv    280       39        15     1         1  test-ctrl
+alc_out.sv                609       75        27     2         2  test-slice
 alc_perm.sv               296       19        12     1         1  test-core
 alc_pkg.sv                678        4         8     2         2  test-top
 alc_ram_1r1w.sv           210        6         4     1         1  test-ram
@@ -663,19 +668,16 @@ alc_ram_1rw_macro.sv       64        0         0     0         0  test-ram
 alc_rem.sv                 91       10         3     1         1  test-ctrl
 alc_rr_arb.sv              54        5         5     1         1  test-dma
 alc_rst_sync.sv            32        0         1     1         1  test-top
-alc_siso.sv               834      114        21     2         2  test-siso
-alc_slice.sv              450       21         8     0         2  test-top
+alc_siso.sv               545       47         9     2         2  test-siso
+alc_siso_acq.sv           155       16         5     1         1  test-siso
+alc_siso_bound.sv         144       17         4     1         1  test-siso
+alc_siso_fwd.sv           278       35         3     1         1  test-siso
+alc_slice.sv              450       21         8     2         2  test-top
 alc_top.sv                413       20         0     2         2  test-top
-======================  =====  =======  ========  ====  ========  ==========
+======================  =====  =======  ========  ====  ========  ================
 
-The 50 rows are 25 control and 25 datapath rows. Eight files hold fewer
-rows than the rules require, because they were being split or changed when
-rows 41 to 60 were drawn: alc_core, alc_core_crc, alc_core_fetch, alc_crc,
-alc_dma_rd, alc_enc, alc_out and alc_slice. They need ten more rows, five
-of each class, to be drawn with MUTANTS_FILE in the same way.
-alc_jobq_valid_ends was split from alc_jobq_valid after the last draw and
-holds no row yet. It needs one, drawn with
-MUTANTS_FILE=rtl/alc_jobq_valid_ends.sv.
+The 66 rows are 33 control and 33 datapath rows, and every file
+holds the rows that the rules require.
 
 Two targets exist for mutant rows alone. test-mutkill builds the slice
 testbenches of test-slice and stops each run at its first error.
@@ -856,7 +858,8 @@ Rows 61 to 75 were drawn in the same way from the units split out of
 alc_siso and alc_derm and from the files that still had too few rows, in
 the order alc_siso, alc_siso_acq, alc_siso_bound, alc_derm_sum,
 alc_derm_depuncture, alc_core, alc_core_crc, alc_core_fetch, alc_crc,
-alc_dma_rd, alc_enc, alc_out (two) and alc_slice (two). The two alc_slice
+alc_dma_rd, alc_enc, alc_out (two) and alc_slice (two), and row 76 from
+alc_jobq_valid_ends once it was split out. The two alc_slice
 rows name test-mutkill-top, the fail-fast form of the two-core top-level
 tests. They were committed before their first run and run with
 dv/mutants/run.sh -j 3 beside a layout run, which gave the times above.
