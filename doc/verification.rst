@@ -831,6 +831,7 @@ Row   Line                         Test              Status    Result    Time (s
 73    alc_out.sv:267               test-slice        enabled   killed          38
 74    alc_slice.sv:185             test-mutkill-top  enabled   killed         170
 75    alc_slice.sv:205             test-mutkill-top  enabled   killed         235
+76    alc_jobq_valid_ends.sv:135   test-ctrl         enabled   killed          12
 ====  ===========================  ================  ========  ========  ========
 
 Three of the new rows needed more than the test of their area.
