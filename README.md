@@ -131,13 +131,14 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,799 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,886 and 10,851 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,183 cycles | 11,500 cycles | `make perf-top` |
-| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 865 first, 801 later | 872, 808 | `make test-core` |
-| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 161 and 179 first, 97 and 113 later | 168 and 184 first, 104 and 120 later | `make test-core` |
+| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later | 872, 808 | `make test-core` |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later | 168 and 184 first, 104 and 120 later | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32, rates 4/5 and 6/7 | 0.13 and 0.12 dB | 0.15 dB | `make accuracy` |
 | same, 6-bit, W = 64 | 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 | 0.16 and 0.15 dB | 0.30 dB | `make accuracy` |
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
+| same, one client and all other clients beside two and four clients held at the hold limit | 1.0 beat per clock | 1.0 | `make test-dma` (hold) |
 | cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
