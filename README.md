@@ -95,8 +95,8 @@ top places the alc_slice block twice beside the shared units. Each level is
 synthesized on its own and keeps the same SDC rules at its ports. The ports
 of a level are timed from two virtual clocks that carry the clock tree
 latency of the level, set in its config, so that the logic on the far side
-of a port is taken to run on the same tree. Only the alc_siso block has been
-laid out so far (see the known issues).
+of a port is taken to run on the same tree. Only the alc_siso level has
+been laid out so far (see the known issues).
 
 Each level has its own target, `make pnr-siso`, `make pnr-slice` and
 `make pnr-top`, and `make pnr` runs the three in order. A finished block is
@@ -142,11 +142,11 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | | `make pnr-synth` |
 | cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
-| alc_siso block layout: cells and macros after the flow, utilization | 41,217 cells, 9 macros, 35.7% | at most 60,000 cells | `make pnr` (first level), `make pnr-check` |
-| alc_siso block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr`, `make pnr-check` |
-| alc_siso block layout: worst setup slack at WC and BC | -27.9 ps (in_step_i into the forward recursion) and +427.1 ps | 0 | `make pnr`, `make pnr-check` |
-| alc_siso block layout: worst hold slack at WC and BC | +46.9 ps and +8.7 ps | 0 | `make pnr`, `make pnr-check` |
-| alc_siso block layout: time and peak memory, 4 threads on a shared machine | 147 minutes, 14.7 GB (detailed route) | | `make pnr` |
+| alc_siso block layout: cells and macros after the flow, utilization | 41,047 cells, 9 macros, 35.6% | at most 60,000 cells | `make pnr-siso` |
+| alc_siso block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
+| alc_siso block layout: worst setup slack at WC and BC | +179.7 ps and +402.2 ps | 0 | `make pnr-siso` |
+| alc_siso block layout: worst hold slack at WC and BC | +50.0 ps and +6.7 ps | 0 | `make pnr-siso` |
+| alc_siso block layout: time and peak memory, 4 threads on a shared machine | 97 minutes of flow steps, 14.6 GB (detailed route) | | `make pnr-siso` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +127.6 ps, no endpoint failing, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
@@ -185,7 +185,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 
 | item | reason |
 | --- | --- |
-| layout not finished | `make pnr` has been run twice and has not passed, so release 1.0 is not made. In the second run the alc_siso block (41,217 cells, 9 macros, 35.7% utilization) routed every net with no router DRC violation and met hold at both corners (+46.9 ps WC, +8.7 ps BC) and setup at BC (+427.1 ps), but missed setup at WC by 27.9 ps. The failing path runs from in_step_i, which feeds the forward recursion of alc_siso without a register, to the metric register of u_fwd. Block ports are timed from virtual clocks that carry the tree latency of the level (380 ps for inputs, 150 ps for outputs at the block), and this flop sees only 268 ps of tree, so the path carries 112 ps of that spread. A register on the step input, with the forward recursion one cycle later, is the fix. During that run the output delay of out_valid_o, which follows hi_cancel_i without a register, was added to the stored constraints after clock tree synthesis, the same line that syn/constraint.sdc now holds, so the run before it placed that port with the general output budget. The alc_slice and top levels have not been laid out. The alc_slice level first stopped in synthesis, because the frontend black-boxed the RTL of alc_siso and gave the instance parameters that the block's timing model lacks. Each parent now reads its hardened block from the timing model alone, and the alc_slice synthesis then passed over the finished alc_siso block, on the slice RTL from before the cell cuts. The first run had stopped in detailed route after hold repair that took 50 minutes, because the ports were then timed from the ideal clock |
+| layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
 | 16-core timing only estimated | the 16-core netlist, as measured before the cell cuts, meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
