@@ -661,7 +661,7 @@ target stops at the first failing test.
 ---------------
 
 At most two rows may be waived, and each must be proved equivalent. make
-mutants-equiv proves both waived rows on copies under build/mutants/equiv
+mutants-equiv proves every waived row on copies under build/mutants/equiv
 and fails unless every proof passes.
 
 Row 17 sets quot_q to all ones instead of zero when alc_derm_ctrl takes a
@@ -688,6 +688,62 @@ boxes, and leaves the par_o nets unmatched. The proof passes only when eqy
 proves every other partition. make mutants-equiv proved 3,963 partitions
 there in about 5 minutes with two jobs, and both rows in about 8 minutes,
 on the shared machine.
+
+Row 64 turns the read enable of the accumulator RAM in alc_derm_sum from
+extract_i && !pass_first_i into extract_i || !pass_first_i, so the RAM also
+reads in cycles without an extract. No stimulus can tell the two apart. The
+read data are added only in the cycle after an extract of a later pass
+(x_valid_q high and x_first_q low), and both versions read that row in the
+cycle of the extract, from RAM contents that they write alike. The extra
+reads only reload the read register, which is loaded again before it is
+used.
+
+eqy compares the original and the mutated alc_derm_sum, with the flop
+branch of alc_ram_1r1w mapped to registers, and leaves the nets that differ
+unmatched (u_acc_ram.re_i, u_acc_ram.g_flops.rdata_q, u_acc_ram.rdata_o and
+acc_rdata). It proves 366 of the 372 partitions. The six open partitions
+are the lane sums that add the read data (u_acc_ram.wdata_i.0 and .10 to
+.50). Their equivalence depends on x_valid_q and x_first_q following the
+extract of the cycle before, and eqy treats these matched registers as free
+inputs. An SBY miter of the two copies (dv/mutants/equiv/row64_miter.sv)
+closes them by k-induction from reset. It asserts that credit_o,
+row_valid_o and drained_o are equal in every cycle and that row_o is equal
+while row_valid_o is high. row_o is compared only then because the FIFO
+entries are not reset and alc_derm_depuncture takes a row only with
+row_valid_o. The miter assumes the two port rules in the table below.
+
+.. list-table:: Port rules of the row 64 miter
+   :header-rows: 1
+
+   * - rule
+     - reason
+   * - rst_ni is low in the first cycle
+     - the control registers of the unit are reset and its row data are not
+   * - a row extracted in a later pass (extract_i high, pass_first_i low) has been written since power-up, so its write was at least one cycle before the extract
+     - alc_derm_unpack runs every pass of a chunk over the same rows, starting with the first, and stalls one cycle after each pass, so the write of the last row lands before the next pass reads it. The RAM rows are not reset, so without the rule each copy would add its own power-up contents.
+
+The induction is strengthened with invariants, which are asserted and
+proved with the outputs. The control and row registers of both copies are
+equal, the read data are equal where they are added, the sums and scaled
+rows are equal while they are valid, the FIFO pointers are in range with
+equal occupied entries, and every RAM row written since power-up is equal.
+A cover run reaches the sum of a last pass that adds nonzero read data, so
+the rules leave that case open. The target fails unless eqy leaves exactly
+the six lane sums open and both SBY tasks pass. The proof reads the flop
+branch of alc_ram_1r1w. The macro branch, which is taped out, has the same
+read contract (data one cycle after a read, held between reads), which
+make test-ram checks read for read, but row 64 was not proved on it.
+
+make mutants-equiv proved the three rows in about 8 minutes on the shared
+machine. Row 64 took about 3 minutes of that (eqy 73 s, the cover task 9 s
+and the proof 101 s). As a check of the miter, a copy of alc_derm_sum with
+the enable extract_i && pass_first_i was run against the original in a
+bounded run of 8 cycles outside the target, and it failed the read-data
+invariant at cycle 4.
+
+With row 64 the table holds three waived rows (17, 60 and 64), one more
+than the limit of two, so the limit is not met. All three are proved
+equivalent, and no test can kill them.
 
 8.3 Results
 -----------

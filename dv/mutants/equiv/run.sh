@@ -98,4 +98,39 @@ else
   fail=1
 fi
 
+# ----------------------------------------------------------------------------
+# Row 64, alc_derm_sum accumulator read enable
+# ----------------------------------------------------------------------------
+
+# eqy proves every partition of alc_derm_sum but the six sums that add the
+# RAM read data (u_acc_ram.wdata_i, one per lane). Their equivalence holds
+# only because a later pass reads its row in the cycle before the sum, so
+# the SBY miter of both copies closes them from reset. The miter needs the
+# mutated module under its own name.
+row=$out/row64
+mkdir -p "$row/gold" "$row/gate"
+for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_sum.sv alc_assert.svh; do
+  cp "$root/rtl/$file" "$row/gold/"
+  cp "$root/rtl/$file" "$row/gate/"
+done
+apply_row 64 "$row/gate"
+diff "$row/gold/alc_derm_sum.sv" "$row/gate/alc_derm_sum.sv" || true
+
+cd "$row"
+sed 's/^module alc_derm_sum$/module alc_derm_sum_gate/' gate/alc_derm_sum.sv > alc_derm_sum_gate.sv
+grep -q '^module alc_derm_sum_gate$' alc_derm_sum_gate.sv || { echo "row 64: module not renamed"; exit 1; }
+cp "$here/row64.eqy" "$here/row64_miter.sv" "$here/row64_miter.sby" .
+timeout 1800 eqy -f -j 2 row64.eqy > eqy.log 2>&1 || true
+timeout 900 sby -f row64_miter.sby > sby.log 2>&1 || true
+grep -E 'Failed to prove|DONE' eqy.log sby.log | sed 's/ [0-9:]* \[/ [/'
+
+open=$(grep -c 'Failed to prove equivalence of partition' eqy.log || true)
+lanes=$(grep -cE 'Failed to prove equivalence of partition alc_derm_sum\.u_acc_ram\.wdata_i\.(0|10|20|30|40|50)$' eqy.log || true)
+if [[ $open -eq 6 && $lanes -eq 6 ]] && [[ $(grep -c 'DONE (PASS' sby.log) -eq 2 ]]; then
+  echo "PASS mutants-equiv: row 64 is equivalent"
+else
+  echo "FAIL mutants-equiv: row 64 not proved equivalent"
+  fail=1
+fi
+
 exit $fail
