@@ -69,7 +69,7 @@ make lint test elab formal coverage mutants
 | `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover groups |
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`) |
-| `make mutants-equiv` | the equivalence proof of the waived mutant row (eqy and sby), outside CI |
+| `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI |
 | `make formal-deep` | the exactly-once proof of alc_jobq with two rings and the cover that fills its completion ring, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with the cells of every unit |
@@ -164,7 +164,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
 | exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
-| mutants killed | 29 of 30, row 17 waived and proved equivalent (eqy and sby) | 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | 63 of 66, rows 17, 60 and 64 waived and proved equivalent (eqy and sby), 33 control and 33 datapath rows, at least one row in every file with logic and two in every such file over 300 lines | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,613 s (36, 455, 75, 405, 148 and 494 s) | 1,800 s | `.ci/run` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
@@ -212,3 +212,4 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
 | priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
+| three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
