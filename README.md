@@ -114,12 +114,8 @@ of every unit are still reported by `make pnr-synth`.
 
 ## Results
 
-The figures below were measured on the design as committed, except the two
-`make synth` rows, which were measured before the cell cuts in alc_out,
-alc_enc, alc_core_ctrl, alc_jobq and alc_csr. Those cuts change neither a
-cycle nor a decoded value (`make perf-top` and `make test-core` give the same
-figures). Each names the
-make target that measured it. Cell counts are from the flow's hierarchical
+The figures below were measured on the design as committed, except where a
+row says otherwise. Each names the make target that measured it. Cell counts are from the flow's hierarchical
 synthesis to ASAP7 cells, before placement. Timing is estimated on that
 netlist after OpenROAD's repair_design has resized its drivers, with no
 wires and an ideal clock, and the figure as synthesized is given beside it.
@@ -139,9 +135,9 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
 | same, one client and all other clients beside two and four clients held at the hold limit | 1.0 beat per clock | 1.0 | `make test-dma` (hold) |
-| cells of one alc_slice, 512 couples | 78,204 (mean of 78,058 and 78,350) | | `make pnr-synth` |
-| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 30,141 (14,861, 10,577, 4,676 and 27) | | `make pnr-synth` |
-| cells and macros, two-core 512-couple layout build | 186,549 cells, 83 macros | | `make pnr-synth` |
+| cells of one alc_slice, 512 couples | 79,374 (mean of 79,369 and 79,379) | | `make pnr-synth` |
+| cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 31,438 (16,158, 10,577, 4,676 and 27) | | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 190,186 cells, 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells and macros after the flow, utilization | 41,047 cells, 9 macros, 35.6% | at most 60,000 cells | `make pnr-siso` |
 | alc_siso block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup slack at WC and BC | +179.7 ps and +402.2 ps | 0 | `make pnr-siso` |
@@ -151,8 +147,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 432 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
-| cells and macros, 16-core 2,048-couple build, before the cell cuts | 1,388,339 cells (82,009 per slice, 76,195 shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner, no wires, after repair_design, before the cell cuts | +179.8 ps, no endpoint failing, worst in alc_dma_rd (-3,490.9 ps as synthesized) | 0 | `make synth` |
+| cells and macros, 16-core 2,048-couple build | 1,347,400 cells (79,544 per slice, 74,696 shared), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner, no wires, after repair_design | +11.8 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into the start address of alc_perm, 35 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 41 of 41 pass, 560,687 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with a layout run | 303 s to build and 1,243 s to run the 41 tests | | `make gl-top` |
@@ -186,7 +182,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | item | reason |
 | --- | --- |
 | layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
-| 16-core timing only estimated | the 16-core netlist, as measured before the cell cuts, meets 1,876 ps with +179.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out. The worst paths are in alc_dma_rd with 17 read clients, whose fetch arbiter now takes registered requests only |
+| 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +11.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
@@ -213,3 +209,4 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
 | priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
 | three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
+| decode pointer into the permutation start | the worst setup path of the 16-core netlist, +11.8 ps after repair_design with no wires (`make synth`), runs 35 levels from the decode pointer of alc_core_ctrl through the job context select into the start address of alc_perm. Wires are likely to make it fail in the alc_slice layout, so it should be registered before `make pnr-slice` is run |
