@@ -143,15 +143,15 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | alc_siso block layout: worst setup slack at WC and BC | +179.7 ps and +402.2 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: worst hold slack at WC and BC | +50.0 ps and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads on a shared machine | 97 minutes of flow steps, 14.6 GB (detailed route) | | `make pnr-siso` |
-| worst setup slack, two-core build, slow corner, no wires, after repair_design | +127.6 ps, no endpoint failing, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-layout` |
-| worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,613 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
+| worst setup slack, two-core build, slow corner, no wires, after repair_design | +69.7 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into alc_perm, 37 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,614 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +174.8 ps, worst from alc_core_ctrl into alc_perm (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 432 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,347,400 cells (79,544 per slice, 74,696 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +11.8 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into the start address of alc_perm, 35 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 41 of 41 pass, 560,687 extrinsic writes checked | | `make gl-top` |
-| gate-level build and run time, 8 cores shared with a layout run | 303 s to build and 1,243 s to run the 41 tests | | `make gl-top` |
+| gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
+| gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,020 of 3,040), 98.7% branches (940 of 952), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
