@@ -1207,3 +1207,16 @@ but abort at 512 couples (98 of 100) and prio (99 of 100). The sweep times
 include the builds. make test-top passed all 45 of its tests with the four
 top-level seed cases in the list (289 s). test-top-full, perf-top,
 test-model, test-ram, coverage and mutants were not run on these changes.
+
+Once validation checked the end of every used stream, which adds about 24
+cycles per descriptor, ctrl profswap failed on 14 of seeds 1001 to 1100.
+Its fixed wait before the profile disable let only the eight jobs on the
+cores take the old profile. The disable now waits for the tenth reference
+of the first batch, which fills the second wait place, and is written while
+that job still copies the tables. The test also requires that reference to
+be held at the disable, a table write to be refused with SLVERR, and both
+waiting jobs to keep the old profile. On the RTL of commit 7a8655f profswap
+passed on seeds 1000 to 1200 and make test-ctrl passed. On a copy of the
+RTL whose table lock ignored references, the new refusal check failed in
+the first phase beside the older one of the second. make regress was not
+run again.

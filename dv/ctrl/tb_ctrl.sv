@@ -649,6 +649,37 @@ module tb_ctrl;
   endfunction
 
   // ==========================================================================
+  // Profile reference monitor
+  // ==========================================================================
+
+  // references taken and held, and those held when the profile was disabled
+  int unsigned                 prof_takes [8];
+  int unsigned                 prof_refs [8];
+  int unsigned                 prof_refs_at_disable [8];
+  logic [ALC_NUM_PROFILES-1:0] prof_enabled_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prof_refs         = '{default: 0};
+      prof_enabled_last = '0;
+    end else begin
+      for (int profile = 0; profile < ALC_NUM_PROFILES; profile++) begin
+        if (prof_enabled_last[profile] && !prof_enabled[profile]) begin
+          prof_refs_at_disable[profile] = prof_refs[profile];
+        end
+      end
+      if (prof_take) begin
+        prof_takes[prof_take_idx]++;
+        prof_refs[prof_take_idx]++;
+      end
+      if (prof_drop) begin
+        prof_refs[prof_drop_idx]--;
+      end
+      prof_enabled_last = prof_enabled;
+    end
+  end
+
+  // ==========================================================================
   // Dispatch monitor
   // ==========================================================================
 

@@ -513,6 +513,10 @@
     profile_c    new_profile;
     bit          refused_seen;
     int unsigned old_late;
+    int unsigned old_waiting;
+    int unsigned takes_first;
+    int unsigned waiting_tags [$];
+    longint unsigned start;
     longint unsigned rewrite_done;
 
     load_standard_profiles();
@@ -527,6 +531,7 @@
     new_profile.prologue = 7'd32;
 
     // eight halves fill, the rest wait in the queue
+    takes_first = prof_takes[0];
     total = 0;
     for (int index = 0; index < 14; index++) begin
       alc_desc_t desc;
@@ -536,11 +541,26 @@
       before_tags.push_back(tag_counter - 1);
       total++;
     end
-    wait_cycles(400);
+
+    // The disable waits for the reference of the job that fills the second
+    // wait place, so it meets that job's table copy whatever the validation
+    // latency.
+    start = cycle;
+    while (prof_takes[0] - takes_first < 2 * NUM_CORES + 2 && cycle - start < 20000) begin
+      @(negedge clk);
+    end
+    check(prof_takes[0] - takes_first >= 2 * NUM_CORES + 2,
+          $sformatf("%0d references taken before the disable, expected %0d",
+                    prof_takes[0] - takes_first, 2 * NUM_CORES + 2));
 
     // disable, wait for the references to drain, rewrite, enable
     wr(prof_reg(0, ALC_PROF_CTRL), 0);
     prof_on[0] = 0;
+    foreach (before_tags[index]) begin
+      if (!disp_count.exists(before_tags[index])) begin
+        waiting_tags.push_back(before_tags[index]);
+      end
+    end
     refused_seen = 0;
     do begin
       reg_write(prof_reg(0, ALC_PROF_CRC_POLY), new_profile.crc_poly, resp);
@@ -595,6 +615,20 @@
             $sformatf("tag 0x%0x submitted after the rewrite lacks the new profile", tag));
     end
     check(old_late > 8, $sformatf("only %0d jobs kept the old profile", old_late));
+    old_waiting = 0;
+    foreach (waiting_tags[index]) begin
+      int unsigned tag;
+      tag = waiting_tags[index];
+      if (disp_seen.exists(tag) &&
+          used_fields(disp_seen[tag]) ==
+          expected_ctx(sent_desc[tag], sent_ring[tag], sent_slot[tag], old_profile)) begin
+        old_waiting++;
+      end
+    end
+    check(old_waiting >= 2,
+          $sformatf("only %0d jobs waiting at the disable kept the old profile", old_waiting));
+    check(prof_refs_at_disable[0] > 0, "the disable met no held reference");
+    check(refused_seen, "no table write met the reference held at the disable");
 
     // disable in the middle of a stream of copies and rewrite at once
     core_delay = 10;
@@ -635,7 +669,8 @@
     collect(total, 200000);
     check_all_done();
     check(refused_seen, "no table write met a held reference");
-    $display("note: %0d jobs ran with the old profile", old_late);
+    $display("note: %0d jobs ran with the old profile, %0d of them waiting at the disable",
+             old_late, old_waiting);
   endtask
 
   // ==========================================================================
