@@ -1255,9 +1255,14 @@ seeds 1001 to 1100, first      2,032 s    regress: 2900 runs, 2893 passed, 7 fai
 seeds 1001 to 1100, second     1,238 s    regress: 2900 runs, 2897 passed, 3 failed
                                           (abort_seed1062, abort_seed1063 and
                                           prio_seed1079)
+seeds 1001 to 1100, RTL of     about      regress: 2900 runs, 2886 passed, 14 failed
+commit 7a8655f                 1,100 s    (all ctrl profswap, see below)
 =============================  =========  ============================================
 
-The second sweep passed every seed of every top-level test, tb_siso,
+The first two sweeps ran on the RTL of commit 06ca802. The third ran with
+make regress REGRESS_JOBS=3 on the RTL of commit 7a8655f, which holds the
+abort fixes of alc_core_ctrl, the registered step input of alc_siso and the
+stream-end check, beside the last step of a layout run. The second sweep passed every seed of every top-level test, tb_siso,
 tb_perm, tb_dma, tb_derm and tb_encout, and every tb_core and tb_ctrl test
 but abort at 512 couples (98 of 100) and prio (99 of 100). The sweep times
 include the builds. make test-top passed all 45 of its tests with the four
@@ -1274,5 +1279,6 @@ be held at the disable, a table write to be refused with SLVERR, and both
 waiting jobs to keep the old profile. On the RTL of commit 7a8655f profswap
 passed on seeds 1000 to 1200 and make test-ctrl passed. On a copy of the
 RTL whose table lock ignored references, the new refusal check failed in
-the first phase beside the older one of the second. make regress was not
-run again.
+the first phase beside the older one of the second. The third sweep passed
+every other run, and the whole sweep was not run again after the profswap
+change.
