@@ -1255,8 +1255,8 @@ seeds 1001 to 1100, first      2,032 s    regress: 2900 runs, 2893 passed, 7 fai
 seeds 1001 to 1100, second     1,238 s    regress: 2900 runs, 2897 passed, 3 failed
                                           (abort_seed1062, abort_seed1063 and
                                           prio_seed1079)
-seeds 1001 to 1100, RTL of     about      regress: 2900 runs, 2886 passed, 14 failed
-commit 7a8655f                 1,100 s    (all ctrl profswap, see below)
+seeds 1001 to 1100, RTL of     1,145 s    regress: 2900 runs, 2886 passed, 14 failed
+commit 7a8655f                            (all ctrl profswap, see below)
 =============================  =========  ============================================
 
 The first two sweeps ran on the RTL of commit 06ca802. The third ran with
