@@ -150,6 +150,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, 16-core 2,048-couple build | 1,347,400 cells (79,544 per slice, 74,696 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +11.8 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into the start address of alc_perm, 35 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
+| seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 7a8655f | 2,886 of 2,900 runs pass, the 14 failures all ctrl profswap, whose stimulus timing was then corrected (201 of 201 seeds pass) | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,020 of 3,040), 98.7% branches (940 of 952), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
