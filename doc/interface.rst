@@ -1016,7 +1016,7 @@ The outcomes where requests meet on one resource are listed below.
 A core decodes one job at a time while its other half loads or drains. At
 N = 752, eight iterations, W = 32 and a 64-couple prologue, a job occupies
 its core for about 12,960 cycles (perf_tput completes 48 jobs on 16 cores in
-38,883 cycles). Each replica adds its own LLR read beats,
+38,776 cycles). Each replica adds its own LLR read beats,
 so four 8-bit replicas at rate 1/3 need more read bandwidth than the
 128-bit port carries, and throughput then falls in proportion to the read
 beats per job.
@@ -1038,17 +1038,17 @@ the last LLR beat.
      - read bursts outstanding, mean
    * - 1
      - 282
-     - 989.6 Mbit/s
+     - 992.3 Mbit/s
      - 0.43
      - 8.1
    * - 2
      - 564
-     - 989.6 Mbit/s
+     - 988.4 Mbit/s
      - 0.75
      - 14.2
    * - 4
      - 1,128
-     - 597.5 Mbit/s
+     - 596.6 Mbit/s
      - 0.84
      - 15.7
 
