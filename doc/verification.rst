@@ -897,8 +897,11 @@ Three of the new rows needed more than the test of their area.
   clip at -217 no longer applies. It survived test-top (520 s), because a
   decoded frame reaches the clip only with saturated extrinsics, whose
   results hide the difference. The function is called only by alc_acs, so
-  the row names test-siso, whose random steps drive saturated and random
-  a-priori values against the reference and kill it.
+  the row names test-siso. Its random steps, which drive saturated and
+  random a-priori values against the reference, killed it at first but no
+  longer did once the step input of alc_siso was registered, so test-siso
+  now also compares the a-priori vector of alc_pkg with the reference over
+  a grid of 165,464 inputs, which kills it.
 * Row 57 holds the synchronized reset low for ever. Under test-top every
   test reported the missing handshakes from cycle 12 on but ran to its
   watchdog, and the target hit the 1,200 s wall-clock limit, which is no
