@@ -153,10 +153,10 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 7a8655f | 2,886 of 2,900 runs pass, the 14 failures all ctrl profswap, whose stimulus timing was then corrected (201 of 201 seeds pass) | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
-| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,020 of 3,040), 98.7% branches (940 of 952), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
+| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,164 of 3,187), 98.7% branches (979 of 992), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
-| proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 88 s | | `make formal` |
+| proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 131 s beside the other proofs | | `make formal` |
 | same, two cores and two rings, with the RTL assertions except those on the freed remainder and gcd units | bounded, depth 48 | | `make formal` |
 | depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
 | exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
