@@ -508,7 +508,37 @@ make mutants                1,641          603  29 killed, row 17 waived
 total                       7,931        2,586
 ====================  ===========  ===========  =====================================
 
-A later fresh-clone run, after the register and memory-side tests were added
+The present design was run from a fresh clone with an empty HOME on the
+8-core machine, with 22 GB available and a synthesis run beside it. .ci/run
+chose 4 build jobs and 8 mutant jobs and passed in 1,273 s, with the times
+below.
+
+====================  ========  =====================================
+Target                Time (s)  Note
+====================  ========  =====================================
+make lint                   26
+make test                  285  10 passed, 0 failed
+make test-model             17
+make test-ram               22
+make test-siso              36
+make test-core              65
+make test-dma               49
+make test-ctrl             129
+make test-slice             54
+make test-top              269
+make test-top-full         196
+make perf-top               89
+make elab                   50
+make formal                256
+make coverage               97
+make mutants               559  63 killed, rows 17, 60 and 64 waived
+total                    1,273
+====================  ========  =====================================
+
+The per-target times of make test overlap, because make test runs its
+targets in up to four slots at once.
+
+An earlier fresh-clone run, after the register and memory-side tests were added
 to make test-top, chose 2 build jobs and 4 mutant jobs with 8 GB available,
 beside a layout run in detailed route. It passed in about 2,050 s, with the
 times below. A run of the same checks on the idle machine, with 22 GB
