@@ -509,7 +509,7 @@ total                       7,931        2,586
 ====================  ===========  ===========  =====================================
 
 The present design was run from a fresh clone with an empty HOME on the
-8-core machine, with 22 GB available and a synthesis run beside it. .ci/run
+8-core machine, with 22 GB available and nothing else running. .ci/run
 chose 4 build jobs and 8 mutant jobs and passed in 1,273 s, with the times
 below.
 

@@ -193,7 +193,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
-| CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, while only a synthesis run shared it. Beside a layout run in detailed route it took about 2,050 s with the smaller suite of the earlier release, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
+| CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller suite of the earlier release, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
 | abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
