@@ -193,7 +193,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
-| CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller suite of the earlier release, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
+| CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
 | abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
@@ -205,7 +205,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | write proof without gaps | the alc_dma write proof of `make formal` assumes that clients leave no gap inside a burst, which the port now allows. Gaps are checked by `make test-dma` (write_gap and random seeds 1 and 3) |
 | mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
 | testbench runs on after an error | a top-level test keeps running after its first error until its cycle watchdog, so a design stuck in reset costs every test its full cycle limit. test-mutkill-top stops at the first error and is used for the top-level mutant rows that need it |
-| abort windows reached by chance | the two abort faults of alc_core_ctrl fixed in this release (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) were found by the seed sweep in 8 of 201 seeds of tb_core abort. No directed test aims at the cancel cycle or at a fast drain of an aborted half, and named seed cases drift when RTL timing moves |
+| abort windows reached by chance | the two abort faults of alc_core_ctrl now fixed (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) were found by the seed sweep in 8 of 201 seeds of tb_core abort. No directed test aims at the cancel cycle or at a fast drain of an aborted half, and named seed cases drift when RTL timing moves |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
 | priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
