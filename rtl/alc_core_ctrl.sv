@@ -119,6 +119,14 @@ module alc_core_ctrl
   logic            done_seen_q;
 
   alc_dec_ctx_t    dec_ctx;
+  alc_dec_ctx_t    dec_ctx_q;
+  alc_job_ctx_t    dec_next;
+  alc_job_ctx_t    dec_held;
+  alc_drain_ctx_t  drain_ctx_q;
+  alc_job_ctx_t    drain_next;
+  alc_job_ctx_t    drain_held;
+  logic            drain_ptr_next;
+  logic            dec_ptr_next;
   logic            dec_ready;
   logic            dec_skip;
   logic            dec_start;
@@ -147,7 +155,7 @@ module alc_core_ctrl
   half_iter_t      finish_half_iters;
   logic            finish_dec2;
 
-  assign dec_ctx = alc_dec_view(ctx_q[dec_ptr_q]);
+  assign dec_ctx = dec_ctx_q;
   assign dispatch = disp_valid_i && disp_ready_o;
   assign load_take = load_valid_o && load_ready_i;
   assign drain_take = drain_valid_o && drain_ready_i;
@@ -165,7 +173,7 @@ module alc_core_ctrl
   assign load_ctx_o = alc_load_view(ctx_q[load_ptr_q]);
 
   assign drain_valid_o = (half_state_q[drain_ptr_q] == ALC_HALF_DECODED);
-  assign drain_ctx_o = alc_drain_view(ctx_q[drain_ptr_q]);
+  assign drain_ctx_o = drain_ctx_q;
   assign drain_status_o = status_q[drain_ptr_q];
   assign drain_half_iters_o = half_iters_q[drain_ptr_q];
   assign drain_last_dec2_o = last_dec2_q[drain_ptr_q];
@@ -425,6 +433,25 @@ module alc_core_ctrl
     end
   end
 
+  // The decode and drain views have registers of their own, loaded with the
+  // context that their pointer selects in the next cycle, a dispatch into
+  // that half included. Each equals the view of ctx_q at its pointer, and
+  // the permutation start values behind them leave the pointer's select out
+  // of their path.
+  assign dec_ptr_next = dec_ptr_q ^ dec_advance;
+  assign dec_next = (dispatch && (disp_ptr_q == dec_ptr_next)) ? disp_kept : ctx_q[dec_ptr_next];
+  assign drain_ptr_next = drain_ptr_q ^ drain_done_i;
+  assign drain_next     = (dispatch && (disp_ptr_q == drain_ptr_next)) ? disp_kept :
+                                                                          ctx_q[drain_ptr_next];
+
+  always_ff @(posedge clk_i) begin
+    dec_ctx_q   <= alc_dec_view(dec_next);
+    drain_ctx_q <= alc_drain_view(drain_next);
+  end
+
+  assign dec_held        = ctx_q[dec_ptr_q];
+  assign drain_held      = ctx_q[drain_ptr_q];
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
@@ -460,6 +487,10 @@ module alc_core_ctrl
   `ALC_ASSERT_IMPLY(a_finish_decoding, finish, half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
   `ALC_ASSERT_IMPLY(a_start_engine_idle, dec_start, engine_idle_i)
   `ALC_ASSERT_IMPLY(a_pending_idle, dec_pending_q, engine_q == EngIdle)
+  `ALC_ASSERT_IMPLY(a_dec_ctx_view, half_state_q[dec_ptr_q] != ALC_HALF_FREE,
+                    dec_ctx_q == alc_dec_view(dec_held))
+  `ALC_ASSERT_IMPLY(a_drain_ctx_view, half_state_q[drain_ptr_q] != ALC_HALF_FREE,
+                    drain_ctx_q == alc_drain_view(drain_held))
   `ALC_ASSERT_IMPLY(a_pending_ctx_held, dispatch && dec_pending_q, disp_ptr_q != dec_ptr_q)
   `ALC_ASSERT_IMPLY(a_load_we_taken, load_we_i, load_taken_q)
   `ALC_ASSERT_IMPLY(a_load_done_taken, load_done_i, load_taken_q)
