@@ -631,8 +631,14 @@ Offsets 0x008 to 0x13C hold the tables, which have no reset value (section
 4), and reads of them are allowed at any time. A write to a table word while
 the profile is LOCKED returns SLVERR and changes nothing. CTRL.ENABLE may be
 written at any time. Clearing it makes every later validation reject the
-profile with PROFILE_DISABLED, and the tables unlock once REFS reaches zero. Offsets inside the block that are not
-listed return SLVERR.
+profile with PROFILE_DISABLED, and the tables unlock once REFS reaches zero.
+Offsets inside the block that are not listed return SLVERR.
+
+REFS counts the descriptors whose validation has taken the profile and is
+copying its tables into the job. The copy is complete, and the reference
+released, when validation ends, before the job waits for dispatch. Jobs that
+wait for dispatch or run in a core therefore hold no reference, and a table
+write after that point does not change them.
 
 6. Descriptor
 =============
@@ -938,9 +944,12 @@ The disable also clears HALTED. Every record of the ring is then in the
 completion ring below PROD. A full or disabled completion ring or a pending
 CWERR therefore delays ABORT_DONE. So does DISPATCH_HOLD, because the
 ring's passed descriptors are validated and recorded in ring order behind the
-jobs that wait for dispatch. When both wait places hold jobs of other rings,
-the abort completes only after DISPATCH_HOLD is cleared or a core takes one
-of them. Descriptors between CONS and PROD that
+jobs that wait for dispatch. The older of the two waiting jobs completes with
+ABORTED as soon as its ring aborts, also under the hold. A newer waiting job
+of the aborting ring behind an older one of another ring, and descriptors
+still in validation behind two waiting jobs of other rings, complete only
+after DISPATCH_HOLD is cleared and a core has taken the jobs ahead of them.
+Descriptors between CONS and PROD that
 were never fetched get no record, and software winds PROD back to CONS before
 it enables the ring again.
 
