@@ -355,6 +355,14 @@ on all three. The table below lists the types and their fields.
      - alc_drain_ctx_t
      - ring, slot, n_couples, reenc_mode, dec_addr, code_addr, code as alc_enc_code_t (taps, period, swap_en), perm, mask, circ_row, crc
 
+dec_ctx_o and drain_ctx_o come straight from registers of their own, which
+are loaded with the half that the decode or drain pointer will select in
+the next cycle, including a context dispatched into that half in the same
+cycle. The permutation start values of alc_core_fetch and alc_enc would
+otherwise run through the pointer's select and miss the clock. Assertions
+check that both registers equal the views of the selected half while that
+half is not FREE.
+
 5.1 Loading (towards alc_derm)
 ------------------------------
 
