@@ -224,6 +224,12 @@ Interrupt latencies of interface          regs_irq_latency, regs_abort_idle
 section 5.2, irq_o with its BVALID
 Two wait places for dispatch, the third   dispatch_wait
 descriptor and an abort behind them
+Abort under DISPATCH_HOLD in each order   abort_hold_order
+of the wait places and with descriptors
+behind both of them
+Profile reference released when           profile_refs_wait
+validation ends, waiting jobs keep the
+old tables
 Stream ends at the top of the address     addr_stream_end
 space, one beat past it and at it
 ========================================  =============================================
@@ -252,6 +258,35 @@ records and by the profile. Under DISPATCH_HOLD a rejected descriptor
 between the two waiting jobs gets its record at once, and the descriptors
 behind them see their profile disabled when they are validated after the
 hold is cleared.
+
+abort_hold_order builds each order of the two wait places under
+DISPATCH_HOLD, with the cores idle, and aborts one ring (interface section
+9.3). A job is known to hold the older place when a rejected descriptor
+behind it in its ring has its record. With the aborting ring's job in the
+older place, its ABORTED record is below PROD and ABORT_DONE rises while the
+hold is still set, and the newer job of the other ring waits on. With the
+aborting ring's job in the newer place, or with two of its descriptors
+fetched behind two waiting jobs of other rings, nothing of that ring
+completes and ABORT_DONE stays low for 5,000 cycles under the hold. Once the
+hold is cleared, ABORT_DONE must rise only after the cores have taken the
+jobs ahead. Each order runs twice on different rings, with the aborting
+ring numbered above the other rings in one run and below one of them in the
+other. At ABORT_DONE the ring's CTRL reads 0, its STATUS is clear,
+and every descriptor of it that CONS passed has its record below PROD. The
+jobs of the other rings decode and are checked against the model.
+
+profile_refs_wait checks that REFS counts only validations in progress
+(interface section 5.5). It first reads the profile's STATUS back to back
+until a validation shows REFS 1, then disables the profile and writes a table
+word at once. If STATUS still shows the reference after the write, the
+write fell inside it and must return SLVERR and leave the word as it was. In
+the runs so far the first attempt always caught the reference. Under
+DISPATCH_HOLD it then validates a job, sees REFS rise and fall, and reads
+STATUS 0x3 while the job waits. It disables the profile (STATUS 0), writes a
+table word that the model shows to change the job's decode (OKAY), and
+clears the hold. The waiting job must decode as the model does with the old
+tables, descriptors of the profile after the disable get PROFILE_DISABLED,
+and a job after the profile is enabled again decodes with the new word.
 
 addr_stream_end places each used stream in turn (each of four replicas,
 the last of two replicas, decisions of 1 and 16 beats, the codeword at

@@ -1032,6 +1032,670 @@ class tb_tests_rules extends tb_tests_cov;
   endtask
 
   // ==========================================================================
+  // Abort under DISPATCH_HOLD by the order of the two wait places
+  // ==========================================================================
+
+  // Validated jobs wait under DISPATCH_HOLD alone, with every core idle, so
+  // that no core half frees and no job leaves a wait place until the hold
+  // is cleared. Only the ABORT_DONE bit of the aborting ring is enabled, so
+  // irq_o shows the cycle in which it rises, and the consumer is stopped so
+  // that the completion ring is read only where the test says.
+
+  int hold_quiet_cycles = 5000;
+
+  // Two iterations, so that the scoreboard checks every extrinsic and
+  // decision of two half-iteration pairs of a job that decodes.
+  function tb_job hold_job(int p, bit aborted = 1'b0);
+    tb_job job;
+    job            = env.new_job(p, env.profiles[p].n_couples);
+    env.randomize_job(job);
+    job.es_mode    = ALC_ES_OFF;
+    job.iterations = 2;
+    job.replicas   = 1;
+    env.prepare(job);
+    if (job.exp_status != ALC_ST_OK) begin
+      tb_error($sformatf("hold job: model gives status %02h, expected OK", job.exp_status));
+    end
+    if (aborted) job.inject = ALC_ST_ABORTED;
+    return job;
+  endfunction
+
+  task hold_begin(int abort_ring);
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << abort_ring);
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+  endtask
+
+  // The job goes first in its ring with a rejected descriptor behind it.
+  // Validation takes a ring's descriptors oldest first and a rejection
+  // needs no wait place, so the rejection's record shows that the job has
+  // been validated and holds the older wait place.
+  task hold_older(tb_job job, int r, output tb_job marker);
+    marker = rule_job(0, ALC_ST_BAD_LENGTH);
+    env.submit(job, r, 1'b0);
+    env.submit(marker, r);
+    wait_records(1);
+    env.drain_records();
+    if (env.sb.jobs.exists(marker.tag)) begin
+      tb_error($sformatf("ring %0d: rejection behind the older waiting job has no record", r));
+    end
+    check_no_record(job, "older waiting job");
+  endtask
+
+  // With one wait place free the job is validated once fetched. The
+  // validation time is not specified, so the test waits well past it.
+  task hold_newer(tb_job job, int r);
+    logic [31:0] data;
+    env.submit(job, r);
+    poll(ring_reg(r, ALC_RING_CONS), 32'hFFFF, 32'(env.ring_prod[r]), 400, data);
+    env.wait_cycles(2000);
+  endtask
+
+  // irq_o, which only the aborting ring's ABORT_DONE drives, up to max_cycles
+  task hold_wait_irq(int max_cycles, output longint at);
+    longint start;
+    start = cif.cycle;
+    while (!cif.irq && cif.cycle - start < max_cycles) @(posedge cif.clk_i);
+    at = cif.irq ? cif.cycle : -1;
+  endtask
+
+  // irq_o must stay low for the given cycles.
+  task hold_quiet(int cycles, string what);
+    longint start;
+    start = cif.cycle;
+    while (cif.cycle - start < cycles) begin
+      @(posedge cif.clk_i);
+      if (cif.irq) begin
+        tb_error($sformatf("%s: ABORT_DONE at cycle %0d, %0d cycles after the abort under %s",
+                           what, cif.cycle, cif.cycle - start, "DISPATCH_HOLD"));
+        break;
+      end
+    end
+  endtask
+
+  task hold_wait_record(tb_job job, int max_cycles, string what);
+    int waited;
+    waited = 0;
+    while (env.sb.jobs.exists(job.tag) && waited < max_cycles) begin
+      env.wait_cycles(256);
+      waited += 256;
+      env.drain_records();
+    end
+    if (env.sb.jobs.exists(job.tag)) begin
+      tb_error($sformatf("%s: tag %0h (ring %0d slot %0d) has no record after %0d cycles", what,
+                         job.tag, job.ring, job.slot, max_cycles));
+    end
+  endtask
+
+  // The abort under the hold has not finished: ABORT still reads 1, the
+  // ring is busy aborting, no ABORT_DONE and no record written.
+  task hold_check_busy(int r, string what);
+    env.axil.read_check(ALC_REG_CTRL, 32'h1);
+    env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h2, 32'h2);
+    env.axil.read_check(ring_reg(r, ALC_RING_STATUS), 32'h4, 32'h4);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h0, 32'h10 << r);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons), 32'hFFFF);
+  endtask
+
+  // At ABORT_DONE every descriptor of the ring that CONS has passed has its
+  // record below PROD, which is read first, and the ring is disabled with
+  // ABORT and HALTED clear. Descriptors never fetched get no record.
+  task hold_check_done(int r, tb_job ring_jobs[$], int first_slot, int expect_passed,
+                       string what);
+    logic [31:0] data;
+    int          passed;
+    int          below;
+    bit          found[int unsigned];
+    env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, data);
+    below = (int'(data[15:0]) - env.cring_cons) & ((1 << env.cring_log2) - 1);
+    for (int i = 0; i < below; i++) begin
+      int slot;
+      slot = (env.cring_cons + i) & ((1 << env.cring_log2) - 1);
+      found[env.mem.peek32(env.cring_base + 16 * slot)] = 1'b1;
+    end
+    env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h0);
+    env.axil.read_check(ring_reg(r, ALC_RING_STATUS), 32'h0, 32'hF);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h10 << r, 32'hF0);
+    env.axil.read(ring_reg(r, ALC_RING_CONS), data);
+    passed = ring_passed(r, first_slot, data);
+    if (expect_passed >= 0 && passed != expect_passed) begin
+      tb_error($sformatf("%s: CONS passed %0d descriptors of ring %0d, expected %0d", what,
+                         passed, r, expect_passed));
+    end
+    foreach (ring_jobs[j]) begin
+      if (j >= passed) env.sb.forget(ring_jobs[j]);
+      else if (env.sb.jobs.exists(ring_jobs[j].tag) && !found.exists(ring_jobs[j].tag)) begin
+        tb_error($sformatf("%s: ring %0d slot %0d (tag %0h) has no record below PROD %0d %s",
+                           what, r, ring_jobs[j].slot, ring_jobs[j].tag,
+                           (env.cring_cons + below) & ((1 << env.cring_log2) - 1),
+                           "at ABORT_DONE"));
+      end
+    end
+    env.drain_records();
+    tb_info($sformatf("%s: ABORT_DONE with %0d of %0d descriptors of ring %0d passed, %0d %s",
+                      what, passed, ring_jobs.size(), r, below, "new records below PROD"));
+  endtask
+
+  task hold_reenable(int r);
+    logic [31:0] data;
+    env.axil.read(ring_reg(r, ALC_RING_CONS), data);
+    env.ring_prod[r] = int'(data[15:0]);
+    env.ring_doorbell(r);
+    env.axil.write(ring_reg(r, ALC_RING_CTRL), 32'h1);
+  endtask
+
+  // (a) The older waiting job is of the aborting ring and the newer of
+  // another ring. The aborting ring's job completes with ABORTED and
+  // ABORT_DONE rises while the hold is still set. The newer job waits on
+  // and decodes once the hold is cleared.
+  task hold_case_older(int abort_ring, int other_ring);
+    string       what;
+    tb_job       older;
+    tb_job       newer;
+    tb_job       marker;
+    tb_job       ring_jobs[$];
+    longint      at;
+    longint      start;
+    int          first_slot;
+    what       = $sformatf("(a) ring %0d older, ring %0d newer, ring %0d aborted", abort_ring,
+                           other_ring, abort_ring);
+    first_slot = env.ring_prod[abort_ring];
+    hold_begin(abort_ring);
+    older = hold_job(0, 1'b1);
+    hold_older(older, abort_ring, marker);
+    ring_jobs.push_back(older);
+    ring_jobs.push_back(marker);
+    newer = hold_job(1);
+    hold_newer(newer, other_ring);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons), 32'hFFFF);
+    check_no_record(older, what);
+    check_no_record(newer, what);
+    env.axil.read_check(ALC_REG_CORE_BUSY, 32'h0);
+
+    env.axil.write(ring_reg(abort_ring, ALC_RING_CTRL), 32'h3);
+    start = cif.cycle;
+    hold_wait_irq(hold_quiet_cycles, at);
+    if (at < 0) begin
+      tb_error($sformatf("%s: no ABORT_DONE within %0d cycles under DISPATCH_HOLD", what,
+                         hold_quiet_cycles));
+    end else begin
+      tb_info($sformatf("%s: ABORT_DONE %0d cycles after the abort, hold set", what,
+                        at - start));
+    end
+    env.axil.read_check(ALC_REG_CTRL, 32'h1);
+    hold_check_done(abort_ring, ring_jobs, first_slot, 2, what);
+    check_not_started(older, what);
+    check_no_record(newer, $sformatf("%s, newer job under the hold", what));
+    check_not_started(newer, $sformatf("%s, newer job under the hold", what));
+
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    hold_wait_record(newer, 200_000, what);
+    hold_reenable(abort_ring);
+  endtask
+
+  // (b) The older waiting job is of another ring and the newer of the
+  // aborting ring. Nothing of the aborting ring completes under the hold.
+  // Once it is cleared the older job is dispatched and decodes, and the
+  // aborting ring's job completes with ABORTED.
+  task hold_case_newer(int other_ring, int abort_ring);
+    string       what;
+    tb_job       older;
+    tb_job       newer;
+    tb_job       marker;
+    tb_job       ring_jobs[$];
+    longint      at;
+    longint      start;
+    int          first_slot;
+    what  = $sformatf("(b) ring %0d older, ring %0d newer, ring %0d aborted", other_ring,
+                      abort_ring, abort_ring);
+    hold_begin(abort_ring);
+    older = hold_job(1);
+    hold_older(older, other_ring, marker);
+    first_slot = env.ring_prod[abort_ring];
+    newer      = hold_job(0, 1'b1);
+    ring_jobs.push_back(newer);
+    hold_newer(newer, abort_ring);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons), 32'hFFFF);
+    env.axil.read_check(ALC_REG_CORE_BUSY, 32'h0);
+
+    env.axil.write(ring_reg(abort_ring, ALC_RING_CTRL), 32'h3);
+    hold_quiet(hold_quiet_cycles, what);
+    hold_check_busy(abort_ring, what);
+    check_no_record(older, what);
+    check_no_record(newer, what);
+    check_not_started(older, what);
+    check_not_started(newer, what);
+
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    start = cif.cycle;
+    hold_wait_irq(20_000, at);
+    if (at < 0) begin
+      tb_error($sformatf("%s: no ABORT_DONE within 20000 cycles of clearing DISPATCH_HOLD",
+                         what));
+    end else begin
+      tb_info($sformatf("%s: ABORT_DONE %0d cycles after the hold was cleared", what,
+                        at - start));
+    end
+    if (older.start_cycle < 0) begin
+      tb_error($sformatf("%s: ABORT_DONE before a core took the older job", what));
+    end
+    hold_check_done(abort_ring, ring_jobs, first_slot, 1, what);
+    if (newer.start_cycle >= 0) begin
+      tb_info($sformatf("%s: the aborting ring's job was dispatched at cycle %0d", what,
+                        newer.start_cycle));
+    end
+    hold_wait_record(older, 200_000, what);
+    hold_reenable(abort_ring);
+  endtask
+
+  // (c) Both wait places hold jobs of other rings, and descriptors of the
+  // aborting ring, one valid and one that validation would reject, are
+  // fetched behind them. They complete with ABORTED only after the hold is
+  // cleared and the cores have taken both waiting jobs.
+  task hold_case_behind(int older_ring, int newer_ring, int abort_ring);
+    string       what;
+    tb_job       older;
+    tb_job       newer;
+    tb_job       marker;
+    tb_job       ring_jobs[$];
+    tb_job       job;
+    logic [31:0] data;
+    longint      at;
+    longint      start;
+    int          first_slot;
+    what  = $sformatf("(c) ring %0d older, ring %0d newer, ring %0d behind and aborted",
+                      older_ring, newer_ring, abort_ring);
+    hold_begin(abort_ring);
+    older = hold_job(1);
+    hold_older(older, older_ring, marker);
+    newer = hold_job(0);
+    hold_newer(newer, newer_ring);
+    first_slot = env.ring_prod[abort_ring];
+    job        = hold_job(0, 1'b1);
+    ring_jobs.push_back(job);
+    env.submit(job, abort_ring, 1'b0);
+    job        = rule_job(0, ALC_ST_BAD_LENGTH);
+    job.inject = ALC_ST_ABORTED;
+    ring_jobs.push_back(job);
+    env.submit(job, abort_ring);
+    env.wait_cycles(2000);
+    env.axil.read(ring_reg(abort_ring, ALC_RING_CONS), data);
+    if (ring_passed(abort_ring, first_slot, data) == 0) begin
+      tb_error($sformatf("%s: ring %0d fetched nothing behind the two waiting jobs", what,
+                         abort_ring));
+    end
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons), 32'hFFFF);
+    env.axil.read_check(ALC_REG_CORE_BUSY, 32'h0);
+
+    env.axil.write(ring_reg(abort_ring, ALC_RING_CTRL), 32'h3);
+    hold_quiet(hold_quiet_cycles, what);
+    hold_check_busy(abort_ring, what);
+    check_no_record(older, what);
+    check_no_record(newer, what);
+    foreach (ring_jobs[j]) check_no_record(ring_jobs[j], what);
+    check_not_started(older, what);
+    check_not_started(newer, what);
+
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    start = cif.cycle;
+    hold_wait_irq(20_000, at);
+    if (at < 0) begin
+      tb_error($sformatf("%s: no ABORT_DONE within 20000 cycles of clearing DISPATCH_HOLD",
+                         what));
+    end else begin
+      tb_info($sformatf("%s: ABORT_DONE %0d cycles after the hold was cleared", what,
+                        at - start));
+    end
+    if (older.start_cycle < 0 || newer.start_cycle < 0) begin
+      tb_error($sformatf("%s: ABORT_DONE before the cores took both waiting jobs", what));
+    end
+    hold_check_done(abort_ring, ring_jobs, first_slot, -1, what);
+    if (ring_jobs[0].start_cycle >= 0) begin
+      tb_info($sformatf("%s: the aborting ring's job was dispatched at cycle %0d", what,
+                        ring_jobs[0].start_cycle));
+    end
+    hold_wait_record(older, 200_000, what);
+    hold_wait_record(newer, 200_000, what);
+    hold_reenable(abort_ring);
+  endtask
+
+  task test_abort_hold_order();
+    program_dvb(0);
+    program_large(1);
+    stop_consumer();
+
+    hold_case_older(2, 0);
+    hold_case_older(1, 3);
+    hold_case_newer(0, 2);
+    hold_case_newer(3, 1);
+    hold_case_behind(0, 1, 3);
+    hold_case_behind(3, 0, 1);
+
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    env.drain_records();
+    restart_consumer();
+
+    // every ring serves again
+    for (int r = 0; r < ALC_NUM_RINGS; r++) env.submit(rule_job(0), r);
+    env.wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Profile references end with validation
+  // ==========================================================================
+
+  // A job of the profile that decodes over several iterations
+  function tb_job refs_job(int p);
+    tb_job job;
+    job            = env.new_job(p, env.profiles[p].n_couples);
+    env.randomize_job(job);
+    job.es_mode    = ALC_ES_OFF;
+    job.iterations = 3;
+    job.replicas   = 1;
+    job.stim       = TB_STIM_NOISY;
+    env.prepare(job);
+    if (job.exp_status != ALC_ST_OK) begin
+      tb_error($sformatf("refs job: model gives status %02h, expected OK", job.exp_status));
+    end
+    return job;
+  endfunction
+
+  function void refs_model_addr(chandle h, string field, longint unsigned addr);
+    alc_dpi_desc_set(h, field, int'(addr[31:0]));
+    alc_dpi_desc_set(h, {field, "_hi"}, int'(addr[63:32]));
+  endfunction
+
+  string refs_fields[$] = '{"status", "half_iters", "crc_pass", "enc_end_err", "chan_errors",
+                           "crc_value"};
+
+  // A second model context of the job under the given profile, with the
+  // received values unpacked from the job's LLR stream (section 7.1), so
+  // that the job decoded with another table can be compared.
+  function chandle refs_model(tb_job job, tb_profile prof);
+    chandle h;
+    int     pos;
+    h = alc_dpi_new();
+    prof.apply(h, 1'b1);
+    alc_dpi_desc_set(h, "n", job.n_couples);
+    alc_dpi_desc_set(h, "profile", job.profile);
+    alc_dpi_desc_set(h, "mask", job.mask);
+    alc_dpi_desc_set(h, "iterations", job.iterations);
+    alc_dpi_desc_set(h, "es_mode", job.es_mode);
+    alc_dpi_desc_set(h, "llr_width", job.llr_width);
+    alc_dpi_desc_set(h, "lsb_scale", job.lsb_scale);
+    alc_dpi_desc_set(h, "replicas", job.replicas);
+    alc_dpi_desc_set(h, "reenc_mode", job.reenc_mode);
+    alc_dpi_desc_set(h, "tag", int'(job.tag));
+    alc_dpi_desc_set(h, "addr_width", env.address_width);
+    foreach (job.llr_addr[r]) refs_model_addr(h, $sformatf("llr_addr%0d", r), job.llr_addr[r]);
+    refs_model_addr(h, "dec_addr", job.dec_addr);
+    refs_model_addr(h, "code_addr", job.code_addr);
+    if (alc_dpi_validate(h, env.max_couples) != ALC_ST_OK) begin
+      tb_error($sformatf("tag %0h: the changed profile fails validation", job.tag));
+      return h;
+    end
+    for (int r = 0; r < job.replicas; r++) begin
+      pos = 0;
+      for (int k = 0; k < job.n_couples; k++) begin
+        for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
+          int value;
+          value = 0;
+          if (prof.transmitted(job.mask, k, s)) begin
+            for (int b = 0; b < job.llr_width; b++) begin
+              int byte_value;
+              byte_value = alc_dpi_stream_byte(job.h, r, (pos + b) / 8);
+              value |= ((byte_value >> ((pos + b) % 8)) & 1) << b;
+            end
+            if (value >= (1 << (job.llr_width - 1))) value -= 1 << job.llr_width;
+            pos += job.llr_width;
+          end
+          alc_dpi_llr_set(h, r, k, s, value);
+        end
+      end
+    end
+    alc_dpi_derm(h);
+    void'(alc_dpi_decode(h));
+    return h;
+  endfunction
+
+  // Extrinsics, decisions and record fields that differ between two
+  // model contexts of one job
+  function int refs_differences(tb_job job, chandle a, chandle b);
+    int count;
+    count = 0;
+    for (int hi = 1; hi <= 2 * job.iterations; hi++) begin
+      for (int k = 0; k < job.n_couples; k++) begin
+        if (alc_dpi_dec(a, hi, k) != alc_dpi_dec(b, hi, k)) count++;
+        for (int l = 0; l < 3; l++) begin
+          if (alc_dpi_ext(a, hi, k, l) != alc_dpi_ext(b, hi, k, l)) count++;
+        end
+      end
+    end
+    foreach (refs_fields[i]) begin
+      if (alc_dpi_result(a, refs_fields[i]) != alc_dpi_result(b, refs_fields[i])) count++;
+    end
+    return count;
+  endfunction
+
+  // The first table word whose change alters the job's decode in the model:
+  // SCALE0 (iterations 0 to 3), then the Y taps in CODE.
+  task refs_pick_word(input tb_job job, input int p, output tb_profile prof_new,
+                      output logic [15:0] offset, output logic [31:0] old_value,
+                      output logic [31:0] new_value);
+    chandle      h_old;
+    tb_profile   base;
+    logic [15:0] offsets_old[$];
+    logic [15:0] offsets_new[$];
+    logic [31:0] values_old[$];
+    logic [31:0] values_new[$];
+    base  = env.profiles[p];
+    h_old = refs_model(job, base);
+    if (refs_differences(job, h_old, job.h) != 0) begin
+      tb_error($sformatf("tag %0h: the model rebuilt from the LLR stream differs", job.tag));
+    end
+    for (int candidate = 0; candidate < 2; candidate++) begin
+      chandle h_new;
+      int     diffs;
+      prof_new = new base;
+      if (candidate == 0) begin
+        for (int i = 0; i < 4; i++) prof_new.scale[i] = (env.profiles[p].scale[i] == 6) ? 20 : 6;
+      end else begin
+        prof_new.y_taps = env.profiles[p].y_taps ^ 'b0110;
+      end
+      h_new = refs_model(job, prof_new);
+      diffs = refs_differences(job, h_old, h_new);
+      alc_dpi_free(h_new);
+      tb_info($sformatf("tag %0h: table change %0d alters %0d model values", job.tag, candidate,
+                        diffs));
+      if (diffs > 0) break;
+      if (candidate == 1) tb_error("no table change alters the decode of the job");
+    end
+    alc_dpi_free(h_old);
+    env.profiles[p].table_words(offsets_old, values_old);
+    prof_new.table_words(offsets_new, values_new);
+    offset = 16'hFFFF;
+    foreach (values_old[i]) begin
+      if (values_old[i] != values_new[i]) begin
+        offset    = offsets_old[i];
+        old_value = values_old[i];
+        new_value = values_new[i];
+        break;
+      end
+    end
+    if (offset == 16'hFFFF) tb_error("the changed profile has the same table words");
+    tb_info($sformatf("profile %0d word %h: %h to %h", p, offset, old_value, new_value));
+  endtask
+
+  // Reads STATUS of the profile back to back from the doorbell on, until
+  // REFS shows the validation's reference. If it does, the profile is
+  // disabled and a table word written at once. When STATUS still shows
+  // the reference after the write, the write fell inside it and must be
+  // refused with SLVERR.
+  task refs_window(int p, logic [15:0] offset, logic [31:0] old_value,
+                   logic [31:0] new_value, output bit caught);
+    tb_job       job;
+    logic [31:0] status;
+    logic [31:0] after;
+    int          reads;
+    int          resp;
+    bit          seen;
+    longint      seen_cycle;
+    caught = 1'b0;
+    env.axil.delay_pct = 0;
+    for (int attempt = 0; attempt < 6 && !caught; attempt++) begin
+      job = refs_job(p);
+      env.submit(job, 2);
+      seen  = 1'b0;
+      reads = 0;
+      while (!seen && reads < 400) begin
+        env.axil.read(prof_reg(p, ALC_PROF_STATUS), status);
+        reads++;
+        if (status[15:8] != 0) seen = 1'b1;
+      end
+      if (!seen) begin
+        tb_info($sformatf("attempt %0d: REFS of profile %0d never read non-zero in %0d reads",
+                          attempt, p, reads));
+      end else begin
+        seen_cycle = cif.cycle;
+        if (status != 32'h0000_0103) begin
+          tb_error($sformatf({"profile %0d STATUS reads %h during one validation, expected",
+                              " 00000103"}, p, status));
+        end
+        env.axil.write(prof_reg(p, ALC_PROF_CTRL), 32'h0);
+        env.prof_enabled[p] = 1'b0;
+        env.axil.write_raw(prof_reg(p, offset), new_value, 4'hF, resp);
+        env.axil.read(prof_reg(p, ALC_PROF_STATUS), after);
+        tb_info($sformatf({"attempt %0d: REFS seen at cycle %0d after %0d reads, table write",
+                           " BRESP %0d, STATUS %h at cycle %0d"}, attempt, seen_cycle, reads,
+                          resp, after, cif.cycle));
+        if (after[15:8] != 0) begin
+          caught = 1'b1;
+          if (after[1:0] != 2'b10) begin
+            tb_error($sformatf("profile %0d STATUS %h: disabled and referenced, expected LOCKED",
+                               p, after));
+          end
+          if (resp != 2) begin
+            tb_error($sformatf("table write while REFS reads %0d: BRESP %0d, expected SLVERR",
+                               after[15:8], resp));
+          end
+          env.axil.read_check(prof_reg(p, offset), old_value);
+        end
+        poll(prof_reg(p, ALC_PROF_STATUS), 32'hFFFF_FFFF, 32'h0, 400, status);
+        if (resp == 0) env.axil.write(prof_reg(p, offset), old_value);
+        env.axil.read_check(prof_reg(p, offset), old_value);
+        set_profile_enable(p, 1'b1);
+      end
+      // the job took the profile while it was enabled and decodes with it
+      hold_wait_record(job, 200_000, "REFS window");
+    end
+    env.axil.delay_pct = 30;
+  endtask
+
+  task test_profile_refs_wait();
+    int          p;
+    tb_profile   prof_new;
+    tb_job       waiting;
+    tb_job       marker;
+    tb_job       late;
+    logic [15:0] offset;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] status;
+    int          reads;
+    int          max_refs;
+    int          held_reads;
+    bit          released;
+    bit          caught;
+    string       seen_text;
+    p = 2;
+    program_dvb(0);
+    program_dvb(p);
+    stop_consumer();
+
+    // the table word to change, and a model check that it alters the decode
+    waiting = refs_job(p);
+    refs_pick_word(waiting, p, prof_new, offset, old_value, new_value);
+
+    // A write while a validation holds the reference is refused.
+    refs_window(p, offset, old_value, new_value, caught);
+    if (!caught) begin
+      tb_info({"the reference of a validation was not caught through register reads, so the",
+               " SLVERR of a table write while REFS is not zero is not checked"});
+    end
+
+    // Under DISPATCH_HOLD the job is validated and waits. A rejection behind
+    // it in its ring shows that its validation has ended.
+    env.axil.write(ALC_REG_CTRL, 32'h1);
+    marker = rule_job(0, ALC_ST_BAD_LENGTH);
+    env.axil.delay_pct = 0;
+    env.submit(waiting, 1, 1'b0);
+    env.submit(marker, 1);
+    reads      = 0;
+    held_reads = 0;
+    max_refs   = 0;
+    released   = 1'b0;
+    while (!released && reads < 400) begin
+      env.axil.read(prof_reg(p, ALC_PROF_STATUS), status);
+      reads++;
+      if (int'(status[15:8]) > max_refs) max_refs = int'(status[15:8]);
+      if (status[15:8] != 0) held_reads++;
+      if (max_refs > 0 && status[15:8] == 0) released = 1'b1;
+    end
+    env.axil.delay_pct = 30;
+    seen_text = released ? "released" : "no release seen";
+    tb_info($sformatf({"validation under DISPATCH_HOLD: REFS up to %0d in %0d reads, %s",
+                       " after %0d reads"}, max_refs, held_reads, seen_text, reads));
+    if (max_refs > 1) tb_error($sformatf("REFS reached %0d with one descriptor", max_refs));
+    wait_records(1);
+    env.drain_records();
+    if (env.sb.jobs.exists(marker.tag)) tb_error("rejection behind the waiting job: no record");
+    check_no_record(waiting, "validated under DISPATCH_HOLD");
+    check_not_started(waiting, "validated under DISPATCH_HOLD");
+
+    // a waiting job holds no reference
+    env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0000_0003);
+
+    // disabled and unreferenced, so the tables unlock
+    set_profile_enable(p, 1'b0);
+    env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0000_0000);
+
+    // a descriptor validated after the disable is rejected, under the hold
+    late = rule_job(p, ALC_ST_PROFILE_DISABLED);
+    env.submit(late, 2);
+    wait_records(1);
+    env.drain_records();
+    if (env.sb.jobs.exists(late.tag)) tb_error("descriptor after the disable: no record");
+    env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0000_0000);
+
+    // the table write is taken and changes only later jobs
+    env.axil.write(prof_reg(p, offset), new_value);
+    env.axil.read_check(prof_reg(p, offset), new_value);
+    env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0000_0000);
+    check_no_record(waiting, "after the table write");
+    check_not_started(waiting, "after the table write");
+
+    // The waiting job decodes as the model does with the old profile, and a
+    // descriptor submitted now is rejected too.
+    env.axil.write(ALC_REG_CTRL, 32'h0);
+    late = rule_job(p, ALC_ST_PROFILE_DISABLED);
+    env.submit(late, 0);
+    hold_wait_record(waiting, 200_000, "waiting job after the table write");
+    hold_wait_record(late, 20_000, "descriptor after the hold");
+    if (waiting.start_cycle < 0) tb_error("the waiting job was never dispatched");
+
+    // The new word is in use: a job of the re-enabled profile decodes as
+    // the model does with the changed table.
+    env.profiles[p] = prof_new;
+    set_profile_enable(p, 1'b1);
+    env.axil.read_check(prof_reg(p, ALC_PROF_STATUS), 32'h0000_0003);
+    late = refs_job(p);
+    env.submit(late, 3);
+    hold_wait_record(late, 200_000, "job of the changed profile");
+    restart_consumer();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -1065,6 +1729,16 @@ class tb_tests_rules extends tb_tests_cov;
       "addr_stream_end": begin
         start();
         test_addr_stream_end();
+        stop();
+      end
+      "abort_hold_order": begin
+        start();
+        test_abort_hold_order();
+        stop();
+      end
+      "profile_refs_wait": begin
+        start();
+        test_profile_refs_wait();
         stop();
       end
       default: super.run(name);
