@@ -944,8 +944,9 @@ The disable also clears HALTED. Every record of the ring is then in the
 completion ring below PROD. A full or disabled completion ring or a pending
 CWERR therefore delays ABORT_DONE. So does DISPATCH_HOLD, because the
 ring's passed descriptors are validated and recorded in ring order behind the
-jobs that wait for dispatch. The older of the two waiting jobs completes with
-ABORTED as soon as its ring aborts, also under the hold. A newer waiting job
+jobs that wait for dispatch. A job of the aborting ring is never dispatched
+after the abort. Of the two waiting jobs, the one validated first completes
+with ABORTED as soon as its ring aborts, also under the hold. A newer waiting job
 of the aborting ring behind an older one of another ring, and descriptors
 still in validation behind two waiting jobs of other rings, complete only
 after DISPATCH_HOLD is cleared and a core has taken the jobs ahead of them.

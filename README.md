@@ -145,10 +145,10 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | alc_siso block layout: time and peak memory, 4 threads on a shared machine | 97 minutes of flow steps, 14.6 GB (detailed route) | | `make pnr-siso` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +69.7 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into alc_perm, 37 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,614 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
-| same, one slice at 512 couples | +39.6 ps, worst from the decode pointer of alc_core_ctrl into alc_perm, 34 levels (-938.0 ps as synthesized) | 0 | `make timing-slice` |
+| same, one slice at 512 couples | +348.3 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 372 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
-| cells and macros, 16-core 2,048-couple build | 1,347,400 cells (79,544 per slice, 74,696 shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner, no wires, after repair_design | +11.8 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into the start address of alc_perm, 35 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
+| cells and macros, 16-core 2,048-couple build | 1,406,424 cells (83,233 per slice, 74,696 shared), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner, no wires, after repair_design | +164.8 ps, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 33 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
 | seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 7a8655f | 2,886 of 2,900 runs pass, the 14 failures all ctrl profswap, whose stimulus timing was then corrected (201 of 201 seeds pass) | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
@@ -183,7 +183,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | item | reason |
 | --- | --- |
 | layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
-| 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +11.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
+| 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +164.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
@@ -194,10 +194,8 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
-| abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the two jobs that may wait for dispatch, so while DISPATCH_HOLD is set and both wait places hold jobs of other rings, the abort waits until the hold is cleared or a core takes one of them. doc/interface.rst section 9.3 states this |
+| abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
-| abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
-| profile references of waiting jobs | STATUS.REFS of a profile reads 0 for validated jobs that wait under DISPATCH_HOLD, and the specification does not say when the job's own copy of the profile is complete, so software cannot use REFS to see waiting jobs |
 | mask that transmits nothing | a mask whose patterns send no value for a job gives an LLR stream of zero beats, which the block decodes without a read. No directed test or cover point reaches it, and random masks reach it about once in 2,048 draws. The LLR read-error tests (errors, axi_llr_err, axi_err_soak) assume that every job reads at least one beat |
 | stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
@@ -210,4 +208,3 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
 | priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
 | three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
-| decode pointer into the permutation start | the worst setup path of the 16-core netlist, +11.8 ps after repair_design with no wires (`make synth`), runs 35 levels from the decode pointer of alc_core_ctrl through the job context select into the start address of alc_perm. Wires are likely to make it fail in the alc_slice layout, so it should be registered before `make pnr-slice` is run |
