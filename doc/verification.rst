@@ -76,8 +76,9 @@ test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model,
                    sw/alc_regs.h against rtl/alc_pkg.sv
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
-                   abort, large, cycles, seed cases abort_seed1042,
-                   abort_seed1062 and abort_seed1063
+                   abort, abort_window, abort_window_crc, large,
+                   cycles, seed cases abort_seed1042, abort_seed1062
+                   and abort_seed1063
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
                    hold, late_write, write_gap
 test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
@@ -139,6 +140,11 @@ Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
 Ring abort                                abort, ctrl abort, ctrl abortdone, core abort
+Core half aborted in each cycle around    core abort_window, core abort_window_crc
+the end of a half-iteration, the start
+of a decoder-2 pass, the end of a
+decoder-1 pass's steps and the free of
+an aborted half
 Every aborted record below PROD at        abort_done
 ABORT_DONE
 Watchdog timeout                          watchdog
@@ -280,6 +286,41 @@ rate beside the gaps is only printed, because a gap holds the W channel.
 alc_dma_wr has a cover point (c_w_gap) on a burst waiting for a beat of its
 client, which these runs reach.
 
+core abort_window and abort_window_crc aim at the abort windows that only
+the seed sweep of section 11 had reached. Each case runs three jobs from
+reset: X decodes two iterations, Y waits in the other half, and Z is
+dispatched as soon as a half is free. Dispatch, load and drain run without
+gaps, and the record of a drained half is handed over in the cycle after
+the take. A calibration run finds the clock edge of one event of X on the
+core's ports: the last extrinsic write of half-iteration 1, 2 or 4, the
+hi_start_o of half-iteration 2 or 4, the edge Lp + N (half-iteration 1) or
+N (half-iteration 3) cycles after the hi_start_o of a decoder-1 pass, when
+its last step has been fed, or the first cycle in which X's half is FREE
+again after X was aborted one cycle after one of those events and drained.
+The runs that follow raise abort_i first at each edge from 4 before the
+event to 12 after it, on X, on Y loaded (READY) or still loading one couple
+in four cycles (LOADING), or, in the cases of the freed half, on Z in the
+12 cycles after its dispatch. Every job must then end as the scoreboard and
+the model expect: ABORTED where the abort met it LOADING, READY or
+DECODING, and bit-exact otherwise, Z included. Each case must reach the
+state it names, and an event before the abort must fall on its calibrated
+edge. abort_window_crc runs X in CRC mode with a CRC that never passes, so
+its aborts also meet the CRC passes and the final check. Each test makes
+541 runs in about 9 s at 512 couples.
+
+On the RTL of commit 5fa0035, from before the two fixes of section 11, both
+tests fail with the present testbench. With every assertion left running,
+a_start_engine_idle failed at offsets 0 to 2 after the last extrinsic write
+of half-iterations 1, 2 and 4 (a half started while alc_siso flushed), and
+a_perm_cfg_reduce at offsets 1 to 8 after the last step of half-iterations
+1 and 3 (Z dispatched into a half whose permutation set-up was still being
+read). There Z took X's half in the first cycle it was FREE, where the
+present RTL takes it 6 to 10 cycles later. Only in abort_window_crc did the
+flush also show in the results, with extrinsic values of Y wrong at offsets
+0 to 2 of half-iteration 1. The early dispatch is seen through
+a_perm_cfg_reduce alone, because the discarded set-up leaves Y and Z
+bit-exact.
+
 4. Corner cases
 ===============
 
@@ -297,9 +338,10 @@ Full-scale replicas of opposite sign           tb_derm (opposite_full, opposite_
 Fully punctured positions                      tb_derm (punctured_phase, nothing_sent)
 Abort mid-decode while the successor job       abort, which fails unless the core monitor
 sits in the core's other buffer half           counts such an abort with the successor of
-                                               another ring, and core abort, which aborts
+                                               another ring, core abort, which aborts
                                                halves in DECODING and in READY behind a
-                                               long job.
+                                               long job, and core abort_window, which
+                                               sweeps the abort cycle (section 3).
 Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first),
                                                and early_stop for the stability rule
 No convergence by the last half-iteration      core crc (crc_not_converged) and core small
@@ -1274,7 +1316,9 @@ during a flush, because it discards the forward results of such a step.
 The cancel cycle no longer counts as idle. On the RTL of commit 5fa0035 the
 second fault no longer shows at seed 1063, so seed 1042, which still shows
 it there, was added as abort_seed1042. With the fix, seeds 1000 to 1200 of
-tb_core abort at 512 couples pass, against 193 of 201 before it.
+tb_core abort at 512 couples pass, against 193 of 201 before it. core
+abort_window and abort_window_crc (section 3) now aim at both windows with
+fixed offsets.
 
 The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
 06ca802, on the shared 8-core machine beside a layout run. The first ran

@@ -66,6 +66,12 @@ interface core_tb_if (
   logic           [ ALC_HALF_W-1:0] mon_half_iter;
   logic           [  ALC_TAG_W-1:0] mon_tag;
 
+  // half owners as the core's ports show them
+  alc_half_state_e  [            1:0] port_half_state;
+  logic                             load_ptr;
+  logic                             dec_ptr;
+  logic                             drain_ptr;
+
   // half states and tags read from inside the core
   logic           [            2:0] half_state       [2];
   logic           [  ALC_TAG_W-1:0] half_tag         [2];

@@ -122,6 +122,7 @@ package core_tb_pkg;
     int          amplitude;
     int          noise;
     alc_status_e load_status;
+    int          load_pace;
     int          chan        [             ];
     int          info        [             ];
     int          perm_addr   [             ];
@@ -165,6 +166,7 @@ package core_tb_pkg;
       noise       = 10;
       noiseless   = 1'b0;
       load_status = ALC_ST_OK;
+      load_pace   = 0;
       crc_len     = 0;
       crc_poly    = 0;
       crc_init    = 0;
@@ -553,6 +555,7 @@ package core_tb_pkg;
     int                abort_in_hold;
     int                abort_in_check;
     int                stable_stops;
+    int                drain_done_wait;
 
     function new(virtual core_tb_if vif, int unsigned seed);
       this.vif       = vif;
@@ -567,6 +570,7 @@ package core_tb_pkg;
       gap_percent    = 10;
       id_base        = 0;
       trace_cycles   = 1'b0;
+      drain_done_wait = -1;
     endfunction
 
     function void fail(string text);
@@ -579,6 +583,21 @@ package core_tb_pkg;
     function void add(core_job job);
       jobs.push_back(job);
       by_tag[job.id] = job;
+    endfunction
+
+    // frees the models of every job, once the run is over
+    function void release_models();
+      foreach (jobs[i]) begin
+        if (jobs[i].model != null) begin
+          alc_dpi_free(jobs[i].model);
+          jobs[i].model = null;
+        end
+      end
+    endfunction
+
+    // called by the monitor at every clock edge out of reset, after the
+    // cycle count has been advanced
+    virtual function void observe();
     endfunction
 
     // ------------------------------------------------------------------------
@@ -633,7 +652,7 @@ package core_tb_pkg;
       end
     endtask
 
-    task automatic loader();
+    virtual task automatic loader();
       forever begin
         core_job     job;
         int unsigned tag;
@@ -741,7 +760,7 @@ package core_tb_pkg;
 
     // The abort is a level held until the job has been drained, as a ring
     // abort would hold it.
-    task automatic aborter();
+    virtual task automatic aborter();
       foreach (jobs[i]) begin
         core_job job;
         int      half;
@@ -850,7 +869,11 @@ package core_tb_pkg;
     endtask
 
     task automatic finish_drain(core_job job);
-      repeat (rng.range(0, 3)) @(negedge vif.clk_i);
+      if (drain_done_wait >= 0) begin
+        repeat (drain_done_wait) @(negedge vif.clk_i);
+      end else begin
+        repeat (rng.range(0, 3)) @(negedge vif.clk_i);
+      end
       vif.drain_done <= 1'b1;
       @(negedge vif.clk_i);
       vif.drain_done <= 1'b0;
@@ -951,6 +974,7 @@ package core_tb_pkg;
           continue;
         end
         sample_abort();
+        observe();
         if (vif.hi_start) begin
           hi_start_cycle = cycle;
           in_job         = 1'b1;
@@ -1104,6 +1128,269 @@ package core_tb_pkg;
       disable fork;
       if (vif.idle) begin
         fail("core idle when the reset arrives");
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Abort window environment
+  // ==========================================================================
+
+  // An event of one job as the ports of alc_core show it.
+  typedef enum int {
+    WIN_EXT_END,     // last extrinsic write (mon_ext_we_o) of half-iteration h
+    WIN_DEC2_START,  // hi_start_o with hi_dec2_o of half-iteration h (even)
+    WIN_FETCH_END,   // Lp (h = 1) + N cycles after the hi_start_o of the decoder-1
+                     // half-iteration h (odd), when its last step has been fed
+                     // if the steps are never stalled (doc/units.rst section 6)
+    WIN_FREE         // first cycle in which the job's half is FREE after drain_done_i
+  } win_event_e;
+
+  class win_point;
+    core_job    job;
+    win_event_e ev;
+    int         h;
+    longint     cycle;  // clock edge of the event, -1 until seen
+    int         count;
+
+    function new(core_job job, win_event_e ev, int h);
+      this.job = job;
+      this.ev  = ev;
+      this.h   = h;
+      cycle    = -1;
+      count    = 0;
+    endfunction
+
+    function string name();
+      unique case (ev)
+        WIN_EXT_END:    return $sformatf("ext_end_h%0d", h);
+        WIN_DEC2_START: return $sformatf("dec2_start_h%0d", h);
+        WIN_FETCH_END:  return $sformatf("fetch_end_h%0d", h);
+        default:        return "free";
+      endcase
+    endfunction
+  endclass
+
+  // The environment of one run of an abort window test. Dispatch, load and
+  // drain run without gaps and the record of a drained half is handed over
+  // in the cycle after the take, so two runs of the same jobs take the same
+  // cycles until the first abort. The loader stops at its next couple once
+  // the abort of the loading half is high and reports ABORTED, as alc_derm
+  // does. Every abort is raised on the half that the job took at dispatch,
+  // seen on half_state_o, at a given clock edge counted from the reset.
+  class core_window_env extends core_env;
+    win_point    points     [$];
+    core_job     plan_job   [$];
+    win_point    plan_point [$];
+    int          plan_offset[$];
+    bit          plan_done  [$];
+    bit          plan_raised[$];
+
+    int          half_of    [int unsigned];
+    longint      disp_edge  [int unsigned];
+    bit          gone       [int unsigned];
+    core_job     disp_pending;
+    int          disp_free  [2];
+    core_job     draining;
+
+    function new(virtual core_tb_if vif, int unsigned seed);
+      super.new(vif, seed);
+      gap_percent     = 0;
+      drain_done_wait = 0;
+    endfunction
+
+    // an event to find in this run
+    function win_point watch(core_job job, win_event_e ev, int h);
+      win_point point;
+      point = new(job, ev, h);
+      points.push_back(point);
+      return point;
+    endfunction
+
+    // abort_i of the job's half first high at the clock edge point + offset
+    function void plan(core_job job, win_point point, int offset);
+      plan_job.push_back(job);
+      plan_point.push_back(point);
+      plan_offset.push_back(offset);
+      plan_done.push_back(1'b0);
+      plan_raised.push_back(1'b0);
+    endfunction
+
+    // the job holds a half: dispatched, and its record not yet handed over
+    function bit present(core_job job);
+      return half_of.exists(job.id) && !gone.exists(job.id);
+    endfunction
+
+    virtual function void observe();
+      // the half that a dispatched job takes is the one that was FREE
+      if (disp_pending != null) begin
+        int taken;
+        taken = -1;
+        for (int half = 0; half < 2; half++) begin
+          if (disp_free[half] != 0 && vif.port_half_state[half] != ALC_HALF_FREE) begin
+            taken = half;
+          end
+        end
+        if (taken >= 0) begin
+          half_of[disp_pending.id] = taken;
+          disp_pending = null;
+        end
+      end
+      if (vif.disp_valid && vif.disp_ready) begin
+        int free_count;
+        int last_free;
+        free_count = 0;
+        last_free  = -1;
+        for (int half = 0; half < 2; half++) begin
+          disp_free[half] = (vif.port_half_state[half] == ALC_HALF_FREE) ? 1 : 0;
+          if (disp_free[half] != 0) begin
+            free_count++;
+            last_free = half;
+          end
+        end
+        disp_edge[vif.disp_ctx.tag] = longint'(cycle);
+        if (!by_tag.exists(vif.disp_ctx.tag)) begin
+          fail($sformatf("dispatch of unknown tag %0d", vif.disp_ctx.tag));
+        end else if (free_count == 0) begin
+          fail("dispatch taken while no half is FREE");
+        end else if (free_count == 1) begin
+          half_of[vif.disp_ctx.tag] = last_free;
+        end else if (disp_pending != null) begin
+          fail("two dispatches before the first showed its half");
+        end else begin
+          disp_pending = by_tag[vif.disp_ctx.tag];
+        end
+      end
+      if (vif.drain_valid && vif.drain_ready && by_tag.exists(vif.drain_ctx.tag)) begin
+        draining = by_tag[vif.drain_ctx.tag];
+      end
+      if (vif.drain_done && draining != null) begin
+        gone[draining.id] = 1'b1;
+        draining = null;
+      end
+      foreach (points[i]) begin
+        win_point point;
+        point = points[i];
+        if (point.cycle >= 0) begin
+          continue;
+        end
+        unique case (point.ev)
+          WIN_EXT_END: begin
+            if (vif.mon_ext_we && vif.mon_tag == point.job.id &&
+                int'(vif.mon_half_iter) == point.h) begin
+              point.count++;
+              if (point.count == point.job.n) begin
+                point.cycle = longint'(cycle);
+              end
+            end
+          end
+          WIN_DEC2_START: begin
+            if (vif.hi_start && vif.hi_dec2 && vif.dec_ctx.tag == point.job.id) begin
+              point.count++;
+              if (2 * point.count == point.h) begin
+                point.cycle = longint'(cycle);
+              end
+            end
+          end
+          WIN_FETCH_END: begin
+            if (vif.hi_start && !vif.hi_dec2 && vif.dec_ctx.tag == point.job.id) begin
+              point.count++;
+              if (2 * point.count - 1 == point.h) begin
+                point.cycle = longint'(cycle) + longint'(point.job.n) +
+                    ((point.h == 1) ? longint'(point.job.prologue) : 0);
+              end
+            end
+          end
+          default: begin
+            if (gone.exists(point.job.id) && half_of.exists(point.job.id) &&
+                vif.port_half_state[half_of[point.job.id]] == ALC_HALF_FREE) begin
+              point.cycle = longint'(cycle);
+            end
+          end
+        endcase
+      end
+    endfunction
+
+    // The line is raised at the falling edge before the planned rising edge
+    // and held until the job's record has been handed over.
+    virtual task automatic aborter();
+      forever begin
+        @(negedge vif.clk_i);
+        foreach (plan_job[i]) begin
+          longint  target;
+          core_job job;
+          if (plan_done[i] || plan_point[i].cycle < 0) begin
+            continue;
+          end
+          target = plan_point[i].cycle + longint'(plan_offset[i]);
+          if (target > longint'(cycle) + 1) begin
+            continue;
+          end
+          plan_done[i] = 1'b1;
+          job          = plan_job[i];
+          if (target < longint'(cycle) + 1) begin
+            fail($sformatf("%s: abort planned at %0d, reached only at %0d", job.name, target,
+                           cycle + 1));
+          end else if (present(job) && abort_owner[half_of[job.id]] == null) begin
+            raise_abort(half_of[job.id], job);
+            plan_raised[i] = 1'b1;
+          end
+        end
+      end
+    endtask
+
+    // load_pace cycles per couple, and a stop at the abort of the half
+    virtual task automatic loader();
+      forever begin
+        core_job     job;
+        int unsigned tag;
+        int          half;
+        bit          stopped;
+        do begin
+          @(posedge vif.clk_i);
+        end while (!vif.load_valid);
+        tag = vif.load_ctx.tag;
+        @(negedge vif.clk_i);
+        vif.load_ready <= 1'b1;
+        @(negedge vif.clk_i);
+        vif.load_ready <= 1'b0;
+        if (!by_tag.exists(tag)) begin
+          fail($sformatf("load context with unknown tag %0d", tag));
+          continue;
+        end
+        job  = by_tag[tag];
+        half = half_of.exists(tag) ? half_of[tag] : -1;
+        if (half < 0) begin
+          fail($sformatf("%s: loaded before its half was seen", job.name));
+        end
+        stopped = 1'b0;
+        for (int k = 0; k < job.n; k++) begin
+          for (int w = 1; w < job.load_pace; w++) begin
+            if (half >= 0 && vif.abort[half]) begin
+              break;
+            end
+            @(negedge vif.clk_i);
+          end
+          if (half >= 0 && vif.abort[half]) begin
+            stopped = 1'b1;
+            break;
+          end
+          vif.load_we <= 1'b1;
+          vif.load_addr <= ALC_INDEX_W'(k);
+          vif.load_sys <= {
+            6'(job.chan_at(k, 3)),
+            6'(job.chan_at(k, 2)),
+            6'(job.chan_at(k, 1)),
+            6'(job.chan_at(k, 0))
+          };
+          vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
+          @(negedge vif.clk_i);
+          vif.load_we <= 1'b0;
+        end
+        vif.load_done   <= 1'b1;
+        vif.load_status <= stopped ? ALC_ST_ABORTED : job.load_status;
+        @(negedge vif.clk_i);
+        vif.load_done <= 1'b0;
       end
     endtask
   endclass

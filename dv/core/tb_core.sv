@@ -39,6 +39,10 @@ module tb_core;
     .load_done_i       (vif.load_done),
     .load_status_i     (vif.load_status),
     .abort_i           (vif.abort),
+    .half_state_o      (vif.port_half_state),
+    .load_ptr_o        (vif.load_ptr),
+    .dec_ptr_o         (vif.dec_ptr),
+    .drain_ptr_o       (vif.drain_ptr),
     .hi_start_o        (vif.hi_start),
     .hi_dec2_o         (vif.hi_dec2),
     .hi_end_o          (vif.hi_end),
@@ -458,6 +462,274 @@ module tb_core;
   endfunction
 
   // ==========================================================================
+  // Abort windows
+  // ==========================================================================
+
+  // Each case sweeps the clock edge at which abort_i of one half first rises
+  // over WinFirst to WinLast cycles around an event of job X, seen on the
+  // ports: the last extrinsic write of a half-iteration, the hi_start_o of a
+  // decoder-2 pass, the edge Lp + N cycles after the hi_start_o of a
+  // decoder-1 pass (its last step fed, the set-up of the permutation for
+  // decoder 2 about to start), or the first cycle in which X's half is FREE
+  // again after X was aborted and drained. A calibration run without that
+  // abort gives the edge of the event, and every run starts from reset with
+  // the same jobs and no random gaps, so it meets the event at the same edge.
+  // The victim is X itself (dec), Y loaded and waiting in the other half
+  // (ready), Y still loading there (load), or Z, dispatched into the half
+  // that X's abort freed (new). Every job must end as the scoreboard and the
+  // model expect: ABORTED when the abort met it LOADING, READY or DECODING,
+  // and bit-exact otherwise.
+  localparam int WinFirst = -4;
+  localparam int WinLast = 12;
+  localparam longint unsigned WinWatchdog = 60_000;
+
+  core_job win_x;
+  core_job win_y;
+  core_job win_z;
+
+  // results of the last run
+  longint  wr_anchor;
+  int      wr_state;
+  bit      wr_raised;
+  bit      wr_follow;
+  bit      wr_aborted;
+  bit      wr_pre_aborted;
+  longint  wr_z_disp;
+
+  // totals
+  int      win_errors;
+  int      win_runs;
+  int      win_states[8];
+  int      win_absent;
+  int      win_in_hold;
+  int      win_in_check;
+  int      win_follow;
+
+  // X decodes two iterations; Y waits in the other half, loaded or still
+  // loading one couple in four cycles; Z is dispatched as soon as a half is
+  // free. In CRC mode the CRC of X never passes, so all four half-iterations
+  // run, each followed by a CRC pass.
+  function automatic core_window_env window_env(int unsigned seed, bit crc, bit slow_y);
+    core_window_env w;
+    w     = new(vif, seed);
+    env   = w;
+    win_x = new_job("x", env.rng.range(80, 128), env.rng.chance(50) ? 64 : 32,
+                    env.rng.range(16, 64), 2);
+    win_x.random_code(env.rng);
+    win_x.random_perm(env.rng);
+    win_x.random_scale(env.rng);
+    win_x.amplitude = 9;
+    win_x.noise     = 8;
+    if (crc) begin
+      win_x.es_mode = ALC_ES_CRC;
+      win_x.random_crc(env.rng, 16);
+      win_x.crc_fill = 1'b0;
+    end
+    add_job(win_x);
+    if (win_x.half_iters != 4) begin
+      w.fail($sformatf("x: the model runs %0d half-iterations, the test needs 4",
+                       win_x.half_iters));
+    end
+    if (slow_y) begin
+      win_y = new_job("y_slow", env.rng.range(400, 500), 32, env.rng.range(0, 64), 1);
+      win_y.load_pace = 4;
+    end else begin
+      win_y = new_job("y", env.rng.range(48, 64), 32, env.rng.range(0, 64), 1);
+    end
+    win_y.random_code(env.rng);
+    win_y.random_perm(env.rng);
+    add_job(win_y);
+    win_z = new_job("z", env.rng.range(48, 96), env.rng.chance(50) ? 64 : 32,
+                    env.rng.range(0, 64), 1);
+    win_z.random_code(env.rng);
+    win_z.random_perm(env.rng);
+    add_job(win_z);
+    return w;
+  endfunction
+
+  // One run. The victim is X (dec), Y (ready or load) or Z (new). With pre,
+  // X is first aborted one cycle after its event pre_ev of half-iteration
+  // pre_h. Without calibrate, the victim's abort is planned at anchor +
+  // offset.
+  task automatic window_run(int unsigned seed, bit crc, win_event_e ev, int h, bit pre,
+                            win_event_e pre_ev, int pre_h, string victim, bit calibrate,
+                            longint anchor, int offset);
+    core_window_env w;
+    win_point       seen;
+    win_point       fixed;
+    win_point       pre_point;
+    core_job        target;
+    w = window_env(seed, crc, victim == "load");
+    if (pre) begin
+      pre_point = w.watch(win_x, pre_ev, pre_h);
+      w.plan(win_x, pre_point, 1);
+    end
+    seen   = w.watch(win_x, ev, h);
+    target = (victim == "dec") ? win_x : (victim == "new") ? win_z : win_y;
+    if (!calibrate) begin
+      fixed       = new(win_x, ev, h);
+      fixed.cycle = anchor;
+      w.plan(target, fixed, offset);
+    end
+    w.run(WinWatchdog);
+    wr_anchor = seen.cycle;
+    // Z in the half of X after the first abort, or in the half of the victim
+    begin
+      core_job first;
+      first     = (pre || calibrate) ? win_x : target;
+      wr_follow = first != win_z && w.half_of.exists(first.id) && w.half_of.exists(win_z.id) &&
+          w.half_of[first.id] == w.half_of[win_z.id];
+    end
+    wr_pre_aborted = win_x.aborted;
+    wr_z_disp = w.disp_edge.exists(win_z.id) ? w.disp_edge[win_z.id] : -1;
+    if (!calibrate) begin
+      wr_raised  = w.plan_raised[w.plan_raised.size()-1];
+      wr_state   = target.abort_seen;
+      wr_aborted = target.aborted;
+      // the event comes before an abort after it, so it must not move
+      if (offset >= 1 && seen.cycle != anchor) begin
+        w.fail($sformatf("%s of x at edge %0d, calibrated at %0d", seen.name(), seen.cycle,
+                         anchor));
+      end
+      win_runs++;
+      win_in_hold += w.abort_in_hold;
+      win_in_check += w.abort_in_check;
+    end
+    win_errors += w.errors;
+    w.release_models();
+  endtask
+
+  task automatic window_case(int unsigned seed, bit crc, win_event_e ev, int h, bit pre,
+                             win_event_e pre_ev, int pre_h, string victim);
+    win_point point;
+    win_point pre_point;
+    string    name;
+    longint   anchor;
+    int       states[8];
+    int       absent;
+    int       aborted;
+    int       follow;
+    int       pre_missed;
+    int       first;
+    int       last;
+    point = new(null, ev, h);
+    name  = point.name();
+    if (pre) begin
+      pre_point = new(null, pre_ev, pre_h);
+      name      = {name, " after abort at ", pre_point.name(), "+1"};
+    end
+    name = {crc ? "crc " : "", name, " ", victim};
+
+    $display("window %s: calibration", name);
+    window_run(seed, crc, ev, h, pre, pre_ev, pre_h, victim, 1'b1, 0, 0);
+    anchor = wr_anchor;
+    if (pre) begin
+      $display("window %s: X's half FREE at edge %0d, Z dispatched at edge %0d", name, anchor,
+               wr_z_disp);
+    end
+    if (anchor < 0) begin
+      win_errors++;
+      $display("ERROR window %s: the event was not seen in the calibration run", name);
+      return;
+    end
+
+    foreach (states[i]) states[i] = 0;
+    absent     = 0;
+    aborted    = 0;
+    follow     = 0;
+    pre_missed = 0;
+    first      = WinFirst;
+    last       = WinLast;
+    // Z holds the freed half only from its dispatch on, so its aborts start
+    // one cycle after it
+    if (victim == "new") begin
+      if (wr_z_disp < 0) begin
+        win_errors++;
+        $display("ERROR window %s: Z was not dispatched in the calibration run", name);
+        return;
+      end
+      first = int'(wr_z_disp - anchor) + 1;
+      last  = first + WinLast - 1;
+    end
+    for (int k = first; k <= last; k++) begin
+      $display("window %s: offset %0d, edge %0d", name, k, anchor + k);
+      window_run(seed, crc, ev, h, pre, pre_ev, pre_h, victim, 1'b0, anchor, k);
+      if (!wr_raised || wr_state < 0) begin
+        absent++;
+      end else begin
+        states[wr_state]++;
+        win_states[wr_state]++;
+      end
+      aborted += wr_aborted ? 1 : 0;
+      if (pre) begin
+        if (!wr_pre_aborted) pre_missed++;
+        if (wr_follow) follow++;
+      end else if (wr_aborted && wr_follow) begin
+        follow++;
+      end
+    end
+    win_absent += absent;
+    win_follow += follow;
+    $display("window %s: event at edge %0d, %0d offsets, %0d aborted, %0d not held", name, anchor,
+             last - first + 1, aborted, absent);
+    $display("window %s: victim seen LOADING %0d READY %0d DECODING %0d DECODED %0d DRAINING %0d",
+             name, states[ALC_HALF_LOADING], states[ALC_HALF_READY], states[ALC_HALF_DECODING],
+             states[ALC_HALF_DECODED], states[ALC_HALF_DRAINING]);
+    $display("window %s: Z in the aborted half in %0d runs", name, follow);
+
+    // the sweep must reach the state that the victim names
+    begin
+      alc_half_state_e need;
+      need = (victim == "dec") ? ALC_HALF_DECODING :
+             (victim == "ready") ? ALC_HALF_READY : ALC_HALF_LOADING;
+      if (states[need] == 0) begin
+        win_errors++;
+        $display("ERROR window %s: no abort met the victim in %s", name, need.name());
+      end
+    end
+    if (victim == "dec" && follow == 0) begin
+      win_errors++;
+      $display("ERROR window %s: Z never took the aborted half", name);
+    end
+    if (pre && (pre_missed != 0 || follow != last - first + 1)) begin
+      win_errors++;
+      $display("ERROR window %s: X not aborted in %0d runs, Z in its half in %0d of %0d", name,
+               pre_missed, follow, last - first + 1);
+    end
+  endtask
+
+  task automatic run_windows(bit crc, int unsigned seed);
+    string       victims     [3] = '{"dec", "ready", "load"};
+    string       victims_free[3] = '{"ready", "load", "new"};
+    int unsigned s;
+    s = seed * 1000;
+    foreach (victims[v]) begin
+      window_case(s + 1, crc, WIN_EXT_END, 1, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 2, crc, WIN_EXT_END, 2, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 3, crc, WIN_EXT_END, 4, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 4, crc, WIN_DEC2_START, 2, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 5, crc, WIN_DEC2_START, 4, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 6, crc, WIN_FETCH_END, 1, 1'b0, WIN_EXT_END, 0, victims[v]);
+      window_case(s + 7, crc, WIN_FETCH_END, 3, 1'b0, WIN_EXT_END, 0, victims[v]);
+      s += 10;
+    end
+    foreach (victims_free[v]) begin
+      window_case(s + 1, crc, WIN_FREE, 0, 1'b1, WIN_EXT_END, 1, victims_free[v]);
+      window_case(s + 2, crc, WIN_FREE, 0, 1'b1, WIN_DEC2_START, 2, victims_free[v]);
+      window_case(s + 3, crc, WIN_FREE, 0, 1'b1, WIN_FETCH_END, 1, victims_free[v]);
+      window_case(s + 4, crc, WIN_FREE, 0, 1'b1, WIN_FETCH_END, 3, victims_free[v]);
+      s += 10;
+    end
+    $display("windows: %0d runs, aborts first seen in LOADING %0d, READY %0d, DECODING %0d,",
+             win_runs, win_states[ALC_HALF_LOADING], win_states[ALC_HALF_READY],
+             win_states[ALC_HALF_DECODING]);
+    $display("windows: DECODED %0d, DRAINING %0d, on no half %0d, in a CRC hold %0d,",
+             win_states[ALC_HALF_DECODED], win_states[ALC_HALF_DRAINING], win_absent, win_in_hold);
+    $display("windows: %0d in the final CRC check", win_in_check);
+    $display("windows: %0d runs with Z in the aborted half", win_follow);
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -470,6 +742,21 @@ module tb_core;
     end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+
+    if (test == "abort_window" || test == "abort_window_crc") begin
+      run_windows(test == "abort_window_crc", seed);
+      if (win_errors == 0) begin
+        $display("PASS tb_core %s seed %0d MAX_COUPLES %0d: %0d runs", test, seed, MAX_COUPLES,
+                 win_runs);
+        $finish(0);
+      end else begin
+        $display("FAIL tb_core %s seed %0d MAX_COUPLES %0d: %0d errors", test, seed, MAX_COUPLES,
+                 win_errors);
+        $fatal(1);
+      end
+      // $finish takes effect once this process waits
+      @(posedge clk);
     end
 
     env = new(vif, seed);

@@ -2,6 +2,10 @@
 # test.mk : alc_perm and alc_core unit testbench builds and runs
 # ============================================================================
 
+# abort_window and abort_window_crc sweep the abort cycle of one half over
+# fixed windows around events seen on the core's ports (doc/verification.rst,
+# section 3), so they need no seed case to reach them.
+
 # Seed cases of make regress: name, build, test and seed. A case listed as
 # core/NAME in the known failures does not fail the target.
 CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063 \
@@ -36,11 +40,13 @@ test-core:
 	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \
 	           "c512/tb_core +test=reset +seed=4" \
 	           "c512/tb_core +test=crc +seed=5" "c512/tb_core +test=abort +seed=6" \
+	           "c512/tb_core +test=abort_window +seed=11" \
+	           "c512/tb_core +test=abort_window_crc +seed=12" \
 	           "c2048/tb_core +test=large +seed=3" "c2048/tb_core +test=crc +seed=9" \
 	           "c2048/tb_core +test=cycles +seed=7"; do \
 	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
 	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|cycles|aborts|[0-9]+ jobs passed)' $$log; \
+	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|cycles|aborts|windows|[0-9]+ jobs passed)' $$log; \
 	  else \
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
 	  fi; \

@@ -205,7 +205,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | write proof without gaps | the alc_dma write proof of `make formal` assumes that clients leave no gap inside a burst, which the port now allows. Gaps are checked by `make test-dma` (write_gap and random seeds 1 and 3) |
 | mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
 | testbench runs on after an error | a top-level test keeps running after its first error until its cycle watchdog, so a design stuck in reset costs every test its full cycle limit. test-mutkill-top stops at the first error and is used for the top-level mutant rows that need it |
-| abort windows reached by chance | the two abort faults of alc_core_ctrl now fixed (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) were found by the seed sweep in 8 of 201 seeds of tb_core abort. No directed test aims at the cancel cycle or at a fast drain of an aborted half, and named seed cases drift when RTL timing moves |
+| abort windows seen through assertions | core abort_window and abort_window_crc sweep the abort cycle of a half over fixed windows around the end of each kind of half-iteration and around the free of an aborted half (doc/verification.rst section 3). On the RTL from before the two abort fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce, but the scoreboard sees wrong results only for the first and only in CRC mode, so a build without assertions would miss the second. The window after the last step of a decoder-1 pass is placed by the step count of doc/units.rst section 6, not by a port event |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
 | priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
