@@ -63,10 +63,12 @@ export MACRO_ROWS_HALO_Y = 2
 
 # Clock tree latency of the level (ps) for its port delays in
 # constraint.sdc: the latest (WC) and earliest (BC) latency its registers
-# see. Estimates from the alc_siso tree, not yet read from a tree of this
-# level. Only the layout sets them; the synthesis builds keep an ideal
-# clock.
+# see. The first tree of this level reached the flops inside alc_siso at up
+# to 833 ps at WC and its earliest sinks, the RAM macros, at 452 ps at BC.
+# The 400 ps used before that tree was built left 3,497 inputs failing hold
+# by up to 410 ps, more than hold repair may buffer. Only the layout sets
+# them; the synthesis builds keep an ideal clock.
 ifneq ($(ALC_BLOCK_NICKNAME),)
-export ALC_PORT_LATENCY_IN  = 400
-export ALC_PORT_LATENCY_OUT = 150
+export ALC_PORT_LATENCY_IN  = 840
+export ALC_PORT_LATENCY_OUT = 400
 endif
