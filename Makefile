@@ -128,14 +128,16 @@ test:
 # Seed sweep of the randomized tests, outside CI
 # ----------------------------------------------------------------------------
 
-# Every unit binary is removed first, so that a failed build leaves runs that
-# do not start instead of an old binary.
+# The unit testbenches are built by their build targets alone, so the fixed
+# runs of their test targets are not repeated. Every unit binary is removed
+# first, so that a failed build leaves runs that do not start instead of an
+# old binary.
 REGRESS_JOBS    ?= $(shell nproc)
 REGRESS_SEEDS   ?= 100
 REGRESS_FIRST   ?= 1001
 REGRESS_TIMEOUT ?= 900
-REGRESS_UNITS   := test-siso test-core test-dma test-ctrl test-slice
-REGRESS_BINS    := build/siso/obj/tb_siso $(addprefix $(BUILD)/,core/perm/tb_perm \
+REGRESS_UNITS   := build-siso build-core build-dma build-ctrl build-slice
+REGRESS_BINS    := $(addprefix $(BUILD)/,siso/obj/tb_siso core/perm/tb_perm \
                    core/c512/tb_core core/c2048/tb_core dma/n5/tb_dma dma/n17/tb_dma \
                    ctrl/Vtb_ctrl slice/derm/tb_derm slice/encout/tb_encout)
 

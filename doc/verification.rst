@@ -1139,12 +1139,14 @@ does not scale with the corner while the hold time of the flop does.
 make regress runs the randomized tests on many seeds. It is not part of the
 test command, and .ci/run does not call it. Every testbench is built once
 per sweep: the 4-core top-level build by its rule in dv/tb/test.mk, and the
-unit testbenches by test-siso, test-core, test-dma, test-ctrl and
-test-slice, whose own runs are logged to build/regress/TARGET.log. The unit
-binaries are removed first, so that a failed build leaves runs that do not
-start instead of an older binary. dv/regress.sh then runs every test of the
-table below on REGRESS_SEEDS seeds (100) from REGRESS_FIRST (1001) on, with
-REGRESS_JOBS runs at once (the number of cores unless set).
+unit testbenches by build-siso, build-core, build-dma, build-ctrl and
+build-slice, the build halves of the test targets, logged to
+build/regress/TARGET.log. The fixed runs of the test targets are not
+repeated. The unit binaries are removed first, so that a failed build
+leaves runs that do not start instead of an older binary. dv/regress.sh
+then runs every test of the table below on REGRESS_SEEDS seeds (100) from
+REGRESS_FIRST (1001) on, with REGRESS_JOBS runs at once (the number of
+cores unless set), all under BUILD.
 
 Each run writes its own log, build/regress/AREA.TEST.SEED.log. A run passes
 when it exits with status 0 and prints a PASS line and no FAIL line. A run

@@ -22,7 +22,7 @@ runs() {
     echo "top/$name $build/tb/$tb/Vtb_top +TEST=$name +MAX_CYCLES=$cycles" \
       "+verilator+seed+SEED +verilator+rand+reset+2 +verilator+coverage+file+/dev/null"
   done < dv/tb/tests.list
-  echo "siso/tb_siso build/siso/obj/tb_siso +seed=SEED"
+  echo "siso/tb_siso $build/siso/obj/tb_siso +seed=SEED"
   echo "core/tb_perm $build/core/perm/tb_perm +seed=SEED"
   for t in small crc abort reset; do
     echo "core/c512_$t $build/core/c512/tb_core +test=$t +seed=SEED"

@@ -7,10 +7,14 @@
 CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063 \
                    abort_seed1042:c512:abort:1042
 
-.PHONY: test-core
+CORE_OUT := $(or $(BUILD),build)/core
 
-test-core:
-	@set -e; out=$(or $(BUILD),build)/core; mkdir -p $$out/model; \
+.PHONY: build-core test-core
+
+# Builds the model library, tb_perm and tb_core with 512 and 2048 couples,
+# for test-core and make regress.
+build-core:
+	@set -e; out=$(CORE_OUT); mkdir -p $$out/model; \
 	for c in alc_model alc_decode alc_dpi; do \
 	  gcc -O2 -fPIC -Idv/model -c dv/model/$$c.c -o $$out/model/$$c.o; \
 	done; \
@@ -30,7 +34,10 @@ test-core:
 	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
 	    $$rtl $$tb $$lib \
 	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
-	done; \
+	done
+
+test-core: build-core
+	@set -e; out=$(CORE_OUT); \
 	fail=0; \
 	for run in "perm/tb_perm +seed=1" "perm/tb_perm +seed=2" \
 	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \

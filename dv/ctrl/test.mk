@@ -6,29 +6,33 @@
 # ctrl/NAME in the known failures does not fail the target.
 CTRL_SEED_CASES := prio_seed1079:prio:1079
 
-.PHONY: test-ctrl
-
-test-ctrl: private out   = $(BUILD)/ctrl
-test-ctrl: private tests = regs ring0 reject addrend profswap cfull cwerr descerr abort abortdone prio midreset stale
-test-ctrl: private rtl   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
+CTRL_OUT   = $(BUILD)/ctrl
+CTRL_TESTS = regs ring0 reject addrend profswap cfull cwerr descerr abort abortdone prio midreset stale
+CTRL_RTL   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
   rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv rtl/alc_jobq_fetch.sv \
   rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv
-test-ctrl: private tb    = dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
+CTRL_TB    = dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
   dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv
-test-ctrl:
-	@mkdir -p $(out)
+
+.PHONY: build-ctrl test-ctrl
+
+# Builds tb_ctrl, for test-ctrl and make regress.
+build-ctrl:
+	@mkdir -p $(CTRL_OUT)
 	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  -CFLAGS -O2 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(out)/obj \
-	  -o ../Vtb_ctrl $(rtl) $(tb) >$(out)/build.log 2>&1 || \
-	  { tail -n 40 $(out)/build.log; echo "FAIL test-ctrl: build"; exit 1; }
-	@fail=0; for t in $(tests); do \
-	  $(out)/Vtb_ctrl +TEST=$$t +verilator+seed+7 >$(out)/$$t.log 2>&1 || fail=1; \
-	  grep -E "^(PASS|FAIL)" $(out)/$$t.log || { echo "FAIL $$t: no verdict"; \
-	    tail -n 20 $(out)/$$t.log; fail=1; }; \
+	  -CFLAGS -O2 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(CTRL_OUT)/obj \
+	  -o ../Vtb_ctrl $(CTRL_RTL) $(CTRL_TB) >$(CTRL_OUT)/build.log 2>&1 || \
+	  { tail -n 40 $(CTRL_OUT)/build.log; echo "FAIL test-ctrl: build"; exit 1; }
+
+test-ctrl: build-ctrl
+	@fail=0; for t in $(CTRL_TESTS); do \
+	  $(CTRL_OUT)/Vtb_ctrl +TEST=$$t +verilator+seed+7 >$(CTRL_OUT)/$$t.log 2>&1 || fail=1; \
+	  grep -E "^(PASS|FAIL)" $(CTRL_OUT)/$$t.log || { echo "FAIL $$t: no verdict"; \
+	    tail -n 20 $(CTRL_OUT)/$$t.log; fail=1; }; \
 	done; \
 	for case in $(CTRL_SEED_CASES); do \
-	  IFS=: read -r name t seed <<< "$$case"; log=$(out)/$$name.log; \
-	  if $(out)/Vtb_ctrl +TEST=$$t +verilator+seed+$$seed >$$log 2>&1 && grep -q "^PASS" $$log; then \
+	  IFS=: read -r name t seed <<< "$$case"; log=$(CTRL_OUT)/$$name.log; \
+	  if $(CTRL_OUT)/Vtb_ctrl +TEST=$$t +verilator+seed+$$seed >$$log 2>&1 && grep -q "^PASS" $$log; then \
 	    echo "PASS $$name"; \
 	    if grep -qx "ctrl/$$name" dv/known_failures.txt; then \
 	      echo "note: ctrl $$name passes but is listed in dv/known_failures.txt"; fi; \

@@ -2,10 +2,13 @@
 # test.mk : slice unit testbenches (alc_derm, alc_enc_acc, alc_enc, alc_out)
 # ============================================================================
 
-.PHONY: test-slice
+SLICE_OUT := $(or $(BUILD),build)/slice
 
-test-slice:
-	@set -e; out=$(or $(BUILD),build)/slice; mkdir -p $$out; \
+.PHONY: build-slice test-slice
+
+# Builds tb_derm and tb_encout, for test-slice and make regress.
+build-slice:
+	@set -e; out=$(SLICE_OUT); mkdir -p $$out; \
 	model="$$(ls dv/model/*.c | grep -v '_test\.c$$') dv/slice/tb_slice_dpi.c"; \
 	common="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv"; \
 	derm="$$common rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv rtl/alc_derm_sum.sv \
@@ -18,7 +21,10 @@ test-slice:
 	    -Irtl --top-module tb_$$tb -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 	    --Mdir $$out/$$tb -o tb_$$tb $$srcs $$model > $$out/$$tb.build.log 2>&1 \
 	    || { tail -n 30 $$out/$$tb.build.log; echo "FAIL tb_$$tb build"; exit 1; }; \
-	done; \
+	done
+
+test-slice: build-slice
+	@set -e; out=$(SLICE_OUT); \
 	fail=0; \
 	for tb in derm encout; do \
 	  log=$$out/tb_$$tb.log; \
