@@ -197,14 +197,19 @@ pnr_hashes = for file in $(1); do \
 	  esac; \
 	done
 
+# Shell assignments of the flow folders of a level under $(SYN_PNR_DIR):
+# results, reports and logs. $(1) nickname
+pnr_paths = results=$(call syn_result,$(SYN_PNR_DIR),$(1),); \
+	  reports=$(call syn_report,$(SYN_PNR_DIR),$(1),); \
+	  logs=$(SYN_PNR_DIR)/logs/asap7/$(1)/base
+
 # Saves a laid-out block to syn/blocks/BLOCK for the layout of its parent in
 # a later run: abstract, corner timing models, GDS for the final merge, the
 # reports that pnr-check reads, and the hashes of its sources.
 # $(1) block, $(2) nickname, $(3) sources
 define pnr_save
 	@set -e; out=$(PNR_BLOCKS_DIR)/$(1); rm -rf $$out; mkdir -p $$out; \
-	  results=$(call syn_result,$(SYN_PNR_DIR),$(2),); reports=$(call syn_report,$(SYN_PNR_DIR),$(2),); \
-	  logs=$(SYN_PNR_DIR)/logs/asap7/$(2)/base; \
+	  $(call pnr_paths,$(2)); \
 	  cp $$results/$(1).lef $$results/$(1)_WC.lib $$results/$(1)_BC.lib $$out/; \
 	  gzip -9n -c $$results/6_final.gds > $$out/$(1).gds.gz; \
 	  cp $$reports/6_signoff.rpt $$reports/5_route_drc.rpt $$out/; \
@@ -226,8 +231,7 @@ define pnr_restore
 	@{ $(call pnr_hashes,$(3)); } | diff -q - $(PNR_BLOCKS_DIR)/$(1)/sources.sha256 >/dev/null || \
 	  { echo "pnr: sources of $(1) changed after its layout, run make pnr-$(subst alc_,,$(1))"; exit 1; }
 	@set -e; in=$(PNR_BLOCKS_DIR)/$(1); \
-	  results=$(call syn_result,$(SYN_PNR_DIR),$(2),); reports=$(call syn_report,$(SYN_PNR_DIR),$(2),); \
-	  logs=$(SYN_PNR_DIR)/logs/asap7/$(2)/base; \
+	  $(call pnr_paths,$(2)); \
 	  rm -rf $$results $$reports $$logs; mkdir -p $$results $$reports $$logs; \
 	  cp $$in/$(1).lef $$in/$(1)_WC.lib $$in/$(1)_BC.lib $$results/; \
 	  cp $$in/$(1)_WC.lib $$results/$(1)_typ.lib; \
