@@ -7,7 +7,13 @@
 CORE_SEED_CASES := abort_seed1062:c512:abort:1062 abort_seed1063:c512:abort:1063 \
                    abort_seed1042:c512:abort:1042
 
+# Sources of tb_core, also built by coverage
 CORE_OUT := $(or $(BUILD),build)/core
+CORE_RTL := rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
+            rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv \
+            rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
+            rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv
+CORE_TB  := dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv
 
 .PHONY: build-core test-core
 
@@ -20,11 +26,6 @@ build-core:
 	done; \
 	ar rcs $$out/model/libalc_model.a $$out/model/*.o; \
 	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
-	rtl="rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
-	  rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv rtl/alc_core_ctrl.sv \
-	  rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
-	  rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv"; \
-	tb="dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv"; \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \
 	  rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_perm.sv dv/core/tb_perm.sv \
@@ -32,7 +33,7 @@ build-core:
 	for m in 512 2048; do \
 	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
-	    $$rtl $$tb $$lib \
+	    $(CORE_RTL) $(CORE_TB) $$lib \
 	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
 	done
 

@@ -9,53 +9,35 @@ COV_VFLAGS  := --coverage-line --coverage-user
 COV_SV      := dv/coverage/alc_cov.sv
 COV_TB_DIR  := $(or $(BUILD),build)/tb
 
-# Unit builds copy the source lists of the dv/ctrl, dv/dma, dv/core and dv/slice
-# targets, because those targets build and run in one recipe.
+# Unit builds of the sources of the dv/ctrl, dv/dma, dv/core and dv/slice
+# test builds, with the coverage counters on
 $(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -CFLAGS -O1 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(@D) -o Vtb_ctrl \
-	  rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv rtl/alc_rem.sv \
-	  rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv \
-	  rtl/alc_jobq_fetch.sv rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv \
-	  rtl/alc_jobq.sv \
-	  dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv $(COV_SV) \
+	  $(CTRL_RTL) $(CTRL_TB) $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/dma/Vtb_dma: $(wildcard rtl/*.sv rtl/*.svh dv/dma/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -CFLAGS -O1 --top-module tb_dma -GNUM_CLIENTS=17 -Irtl --Mdir $(@D) -o Vtb_dma \
-	  rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1r1w.sv \
-	  rtl/alc_dma_rd.sv rtl/alc_dma_wr.sv rtl/alc_dma.sv dv/dma/tb_dma_pkg.sv dv/dma/tb_dma.sv $(COV_SV) \
+	  $(DMA_SRCS) $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/core/tb_core: $(wildcard rtl/*.sv rtl/*.svh dv/core/* dv/model/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -Irtl --top-module tb_core -GMAX_COUPLES=512 -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
-	  --Mdir $(@D) -o tb_core rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv \
-	  rtl/alc_ram_1r1w.sv rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_core_crc.sv rtl/alc_core_fetch.sv \
-	  rtl/alc_core_ctrl.sv rtl/alc_acs.sv rtl/alc_ext.sv rtl/alc_siso_fwd.sv rtl/alc_siso_acq.sv \
-	  rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv \
-	  dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv $(COV_SV) \
+	  --Mdir $(@D) -o tb_core $(CORE_RTL) $(CORE_TB) $(COV_SV) \
 	  dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
-
-COV_SLICE_COMMON := rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv
-COV_SLICE_C      := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c \
-                    dv/slice/tb_slice_dpi.c
-COV_SLICE_derm   := $(COV_SLICE_COMMON) rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv \
-                    rtl/alc_derm_sum.sv rtl/alc_derm_depuncture.sv rtl/alc_derm.sv \
-                    dv/slice/tb_derm.sv
-COV_SLICE_encout := $(COV_SLICE_COMMON) rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv \
-                    rtl/alc_enc.sv rtl/alc_out.sv dv/slice/tb_encout.sv
 
 $(COV_DIR)/derm/tb_derm $(COV_DIR)/encout/tb_encout: $(wildcard rtl/*.sv rtl/*.svh dv/slice/* dv/model/*) $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -Irtl --top-module $(@F) -CFLAGS "-O1 -I$(CURDIR)/dv/model" --Mdir $(@D) -o $(@F) \
-	  $(COV_SLICE_$(patsubst tb_%,%,$(@F))) $(COV_SLICE_C) $(COV_SV) \
+	  $(SLICE_$(patsubst tb_%,%,$(@F))) $(SLICE_C) $(COV_SV) \
 	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # Every run writes its own data file. The top-level runs of make test are

@@ -6,6 +6,7 @@
 # ctrl/NAME in the known failures does not fail the target.
 CTRL_SEED_CASES := prio_seed1079:prio:1079
 
+# Folder, tests and sources of tb_ctrl. coverage builds the same sources.
 CTRL_OUT   = $(BUILD)/ctrl
 CTRL_TESTS = regs ring0 reject addrend profswap cfull cwerr descerr abort abortdone prio midreset stale
 CTRL_RTL   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \

@@ -110,6 +110,16 @@ copy_tree() {
   cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$1/"
 }
 
+# Counts one more background run and, once jobs of them run, waits for one
+# to end.
+throttle() {
+  running=$((running + 1))
+  if ((running >= jobs)); then
+    wait -n || true
+    running=$((running - 1))
+  fi
+}
+
 # Every target first runs on an unchanged copy, all targets at once. A
 # target that fails there cannot kill anything, so its rows report the
 # baseline instead. A pass of make test in the work tree stands for the
@@ -134,11 +144,7 @@ for target in $targets; do
     copy_tree "$dir"
     run_target "$dir" "$target" "$dir/run.log" > "$dir.result"
   ) &
-  running=$((running + 1))
-  if ((running >= jobs)); then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  throttle
 done
 wait
 for target in $targets; do
@@ -216,11 +222,7 @@ for row in "${rows[@]}"; do
     line=$(run_row "$row")
     echo "$line" | tee -a "$results"
   ) &
-  running=$((running + 1))
-  if ((running >= jobs)); then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  throttle
 done
 wait
 

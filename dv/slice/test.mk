@@ -2,26 +2,32 @@
 # test.mk : slice unit testbenches (alc_derm, alc_enc_acc, alc_enc, alc_out)
 # ============================================================================
 
-SLICE_OUT := $(or $(BUILD),build)/slice
+# Sources of tb_derm and tb_encout, also built by test-mutkill and coverage
+SLICE_OUT    := $(or $(BUILD),build)/slice
+SLICE_COMMON := rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv
+SLICE_C      := $(sort $(filter-out %_test.c,$(wildcard dv/model/*.c))) dv/slice/tb_slice_dpi.c
+SLICE_derm   := $(SLICE_COMMON) rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv rtl/alc_derm_sum.sv \
+                rtl/alc_derm_depuncture.sv rtl/alc_derm.sv dv/slice/tb_derm.sv
+SLICE_encout := $(SLICE_COMMON) rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv rtl/alc_enc.sv \
+                rtl/alc_out.sv dv/slice/tb_encout.sv
+
+# Builds tb_derm and tb_encout in a folder, $(1).
+define slice_build
+	@set -e; out=$(1); mkdir -p $$out; \
+	for tb in derm encout; do \
+	  case $$tb in derm) srcs="$(SLICE_derm)" ;; encout) srcs="$(SLICE_encout)" ;; esac; \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	    -Irtl --top-module tb_$$tb -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+	    --Mdir $$out/$$tb -o tb_$$tb $$srcs $(SLICE_C) > $$out/$$tb.build.log 2>&1 \
+	    || { tail -n 30 $$out/$$tb.build.log; echo "FAIL tb_$$tb build"; exit 1; }; \
+	done
+endef
 
 .PHONY: build-slice test-slice
 
 # Builds tb_derm and tb_encout, for test-slice and make regress.
 build-slice:
-	@set -e; out=$(SLICE_OUT); mkdir -p $$out; \
-	model="$$(ls dv/model/*.c | grep -v '_test\.c$$') dv/slice/tb_slice_dpi.c"; \
-	common="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1r1w.sv dv/model/alc_dpi_pkg.sv"; \
-	derm="$$common rtl/alc_derm_ctrl.sv rtl/alc_derm_unpack.sv rtl/alc_derm_sum.sv \
-	  rtl/alc_derm_depuncture.sv rtl/alc_derm.sv dv/slice/tb_derm.sv"; \
-	encout="$$common rtl/alc_perm.sv rtl/alc_crc.sv rtl/alc_enc_acc.sv rtl/alc_enc.sv \
-	  rtl/alc_out.sv dv/slice/tb_encout.sv"; \
-	for tb in derm encout; do \
-	  eval srcs=\$$$$tb; \
-	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	    -Irtl --top-module tb_$$tb -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
-	    --Mdir $$out/$$tb -o tb_$$tb $$srcs $$model > $$out/$$tb.build.log 2>&1 \
-	    || { tail -n 30 $$out/$$tb.build.log; echo "FAIL tb_$$tb build"; exit 1; }; \
-	done
+	$(call slice_build,$(SLICE_OUT))
 
 test-slice: build-slice
 	@set -e; out=$(SLICE_OUT); \
