@@ -33,7 +33,7 @@ runs() {
   for n in 5 17; do
     echo "dma/n${n}_random $build/dma/n$n/tb_dma +TEST=random +SEED=SEED"
   done
-  for t in regs ring0 reject profswap cfull cwerr descerr abort abortdone prio midreset stale; do
+  for t in regs ring0 reject addrend profswap cfull cwerr descerr abort abortdone prio midreset stale; do
     echo "ctrl/$t $build/ctrl/Vtb_ctrl +TEST=$t +verilator+seed+SEED"
   done
   for t in derm encout; do

@@ -64,7 +64,7 @@ coverage: $(COV_TB_DIR)/c2/Vtb_top $(COV_TB_DIR)/c4/Vtb_top $(COV_TB_DIR)/c16/Vt
 	  cp $$log $(COV_DIR)/logs/top_$$name.log; \
 	  [ ! -e $$dat ] || cp $$dat $(COV_DIR)/dat/top_$$name.dat; \
 	done < dv/tb/tests.list; \
-	for t in regs ring0 reject profswap cfull cwerr descerr abort abortdone prio midreset stale; do \
+	for t in regs ring0 reject addrend profswap cfull cwerr descerr abort abortdone prio midreset stale; do \
 	  log=$(COV_DIR)/logs/ctrl_$$t.log; \
 	  if timeout 300 $(COV_DIR)/ctrl/Vtb_ctrl +TEST=$$t +verilator+seed+7 \
 	       +verilator+coverage+file+$(COV_DIR)/dat/ctrl_$$t.dat > $$log 2>&1 \
