@@ -81,8 +81,9 @@ test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUP
                    and abort_seed1063
 test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17 clients
                    hold, late_write, write_gap
-test-ctrl          regs, ring0, reject, profswap, cfull, cwerr,         Verilator
-                   descerr, abort, abortdone, prio, midreset, stale,
+test-ctrl          regs, ring0, reject, addrend, profswap, cfull,       Verilator
+                   cwerr, descerr, abort, abortdone, prio, midreset,
+                   stale,
                    seed case prio_seed1079
 test-slice         tb_derm, tb_encout                                   Verilator
 test-ram           alc_ram_tb behavioural and macro builds              Verilator
@@ -1245,8 +1246,9 @@ tb_perm                  60 cases                                          +seed
 tb_core, 512 couples     small, crc, abort, reset                          +seed=N
 tb_core, 2,048 couples   large, crc, cycles                                +seed=N
 tb_dma                   random, 5 and 17 clients                          +SEED=N
-tb_ctrl                  regs, ring0, reject, profswap, cfull, cwerr,      +verilator+seed+N
-                         descerr, abort, abortdone, prio, midreset, stale
+tb_ctrl                  regs, ring0, reject, addrend, profswap, cfull,    +verilator+seed+N
+                         cwerr, descerr, abort, abortdone, prio, midreset,
+                         stale
 tb_derm, tb_encout       every case                                        +seed=N
 =======================  ================================================  =================
 
@@ -1371,6 +1373,8 @@ seeds 1001 to 1100, second     1,238 s    regress: 2900 runs, 2897 passed, 3 fai
                                           prio_seed1079)
 seeds 1001 to 1100, RTL of     1,145 s    regress: 2900 runs, 2886 passed, 14 failed
 commit 7a8655f                            (all ctrl profswap, see below)
+seeds 1001 to 1100, RTL of     1,911 s    regress: 2900 runs, 2900 passed, 0 failed
+commit 0054a79, REGRESS_JOBS=2
 =============================  =========  ============================================
 
 The first two sweeps ran on the RTL of commit 06ca802. The third ran with
@@ -1394,5 +1398,11 @@ waiting jobs to keep the old profile. On the RTL of commit 7a8655f profswap
 passed on seeds 1000 to 1200 and make test-ctrl passed. On a copy of the
 RTL whose table lock ignored references, the new refusal check failed in
 the first phase beside the older one of the second. The third sweep passed
-every other run, and the whole sweep was not run again after the profswap
-change.
+every other run.
+
+The fourth sweep ran on the RTL of commit 0054a79, which registers the
+decode and drain views of alc_core_ctrl, with the corrected profswap and
+with the unit builds split from their fixed-seed runs, beside a layout run.
+Every run passed. It did not yet hold ctrl addrend, which the sweep lists
+since, nor tb_core abort_window and abort_window_crc, whose sweeps are fixed
+windows and need no seeds.

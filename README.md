@@ -135,22 +135,22 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | same, 4-bit, W = 64 | 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, 16 bursts outstanding, and one client alone | 1.0 beat per clock | 1.0 | `make test-dma` |
 | same, one client and all other clients beside two and four clients held at the hold limit | 1.0 beat per clock | 1.0 | `make test-dma` (hold) |
-| cells of one alc_slice, 512 couples | 79,374 (mean of 79,369 and 79,379) | | `make pnr-synth` |
+| cells of one alc_slice, 512 couples | 83,002 (mean of 83,365 and 82,639) | | `make pnr-synth` |
 | cells of the shared units at two cores: alc_jobq, alc_dma, alc_csr and the top glue | 31,438 (16,158, 10,577, 4,676 and 27) | | `make pnr-synth` |
-| cells and macros, two-core 512-couple layout build | 190,186 cells, 83 macros | | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 197,442 cells, 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells and macros after the flow, utilization | 41,047 cells, 9 macros, 35.6% | at most 60,000 cells | `make pnr-siso` |
 | alc_siso block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup slack at WC and BC | +179.7 ps and +402.2 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: worst hold slack at WC and BC | +50.0 ps and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads on a shared machine | 97 minutes of flow steps, 14.6 GB (detailed route) | | `make pnr-siso` |
-| worst setup slack, two-core build, slow corner, no wires, after repair_design | +69.7 ps, no endpoint failing, worst from the decode pointer of alc_core_ctrl into alc_perm, 37 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
+| worst setup slack, two-core build, slow corner, no wires, after repair_design | +226.2 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,614 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +348.3 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-slice` |
 | worst hold slack, one slice, ideal clock, fast and slow corner | -12.3 ps (BC, 372 endpoints, all macro input pins driven straight from a flop) and +11.1 ps (WC) | 0 | `make timing-slice` |
 | cells and macros, 16-core 2,048-couple build | 1,406,424 cells (83,233 per slice, 74,696 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +164.8 ps, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 33 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
-| seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 7a8655f | 2,886 of 2,900 runs pass, the 14 failures all ctrl profswap, whose stimulus timing was then corrected (201 of 201 seeds pass) | | `make regress` |
+| seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 0054a79 | 2,900 of 2,900 runs pass (ctrl addrend was added to the sweep after this run) | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,164 of 3,187), 98.7% branches (979 of 992), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
