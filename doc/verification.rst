@@ -195,7 +195,8 @@ One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
 Late first write beat delays only itself  tb_dma late_write
-Gaps inside a write burst lose no data    tb_dma write_gap, tb_dma random
+Gaps inside a write burst lose no data    tb_dma write_gap, tb_dma random,
+                                          formal dma_wr
 Replica throughput cost                   perf_tput_rep2, perf_tput_rep4
 Accuracy against floating point           accuracy
 Register map, reset values, access types  regs_map, ctrl regs
@@ -278,7 +279,8 @@ clients must come back to within 5 % of their rate before the gaps. Their
 rate beside the gaps is only printed, because a gap holds the W channel.
 
 alc_dma_wr has a cover point (c_w_gap) on a burst waiting for a beat of its
-client, which these runs reach.
+client, which these runs reach. The write proof of make formal allows the
+same gaps, of any length (section 10).
 
 4. Corner cases
 ===============
@@ -1057,7 +1059,98 @@ address beats were streamed, at a load average of 20 to 24, once took 483 s, dee
 312 s and the whole jobq proof 901 s. The cover task runs on the design
 without cutpoints, and most of its time goes to writing its second trace.
 
-10. Timing estimates
+10. alc_dma proofs
+==================
+
+The alc_dma proofs of make formal run the harnesses dv/formal/alc_fv_dma_rd.sv
+and dv/formal/alc_fv_dma_wr.sv at two clients, 16-bit addresses and reduced
+limits: 2 reads and 2 read slots per client, and 2 writes. Each harness is
+also replayed in Verilator at the full limits (tb_fv_dma_rd and tb_fv_dma_wr,
+three clients, 16 reads and 8 writes), where its properties run as
+concurrent assertions. The RTL assertions of alc_dma_rd and alc_dma_wr run
+in the replays, and those that check one cycle (ALC_ASSERT and
+ALC_ASSERT_IMPLY) in the proofs as well.
+
+The write harness takes bursts of 1 to 16 beats. It assumes that clients
+keep a request and an offered beat steady until they are taken, that
+requests are 16-byte aligned and never cross 4 KB, and that beats are
+offered only for accepted bursts. The subordinate answers only bursts whose
+AW and last beat it has taken, in order per ID. Clients may leave gaps: once
+a beat is taken, the client may hold wr_valid_i low for any number of cycles
+before the next, inside a burst as well as before its first beat. An
+earlier form of the harness assumed that a burst ran without a gap once its
+first beat was taken (m_fv_beat_no_gap), and that assumption is gone. While
+wr_valid_i is low, a client drives the complement of its next beat, data
+and last, so a beat taken in a gap reaches the W channel with data that no
+beat carries.
+
+Each beat carries its client, its burst number and its position. The
+harness checks that AW and W hold until taken, that every AW is aligned,
+INCR, 16 bytes wide and within 4 KB, and that each AW and each W burst is
+the next accepted burst of its client with its address, length and beats in
+order (delivery and order). W bursts must follow AW order, the last flag
+must mark the last beat, and every response must reach the client that
+owns it with its error. The limits are 2 writes on the bus, 4 bursts
+granted (2 on the bus and one parked per client) and 3 bursts per client
+between request and response. A beat lost, repeated or taken in a gap
+breaks the position check (a_fv_w_beat) or the last flag. Mutant row 44,
+which takes a beat in a gap, was run once with sby on a copy of the RTL,
+outside the make targets: it fails a_w_last_match of alc_dma_wr at step 5,
+and a_fv_w_beat at step 6 with that assertion removed.
+
+The cover task shows that the gaps reach the limits within the depth. Each
+write limit is reached during a gap inside a burst by step 7, and the
+bounded check runs to depth 13, so the depth did not need to grow when the
+gaps were allowed. The proofs are listed below with their results.
+
+==================  ======================  ===============  ====================================  ===========
+Task                Size                    Engine           Result                                Time
+==================  ======================  ===============  ====================================  ===========
+dma_wr bmc          2 writes, 1 to 16       smtbmc bitwuzla  no failure up to depth 13             208, 90 s
+                    beats
+dma_wr cover        same                    smtbmc bitwuzla  every cover by step 7 (depth 12):     19, 10 s
+                                                             2 writes at step 6, during a gap
+                                                             2 writes and 4 granted at step 6
+                                                             and 3 per client at step 7, the
+                                                             last beat of a burst with a gap
+                                                             taken at step 6
+dma_rd_short bmc    2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 13             424, 264 s
+                    client, 1 and 2 beats
+dma_rd_short cover  same                    smtbmc bitwuzla  every cover by step 9 (depth 14),     26, 14 s
+                                                             2 reads and 2 slots at step 5
+dma_rd_long         2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 12             337, 182 s
+                    client, 1 to 16 beats
+==================  ======================  ===============  ====================================  ===========
+
+The figures of the table are from two make formal runs, one after the
+other, on the shared 8-core machine at a load average of 7 to 12 from other
+work. Both gave the same results. The whole target took 481 s and 273 s,
+against 256 s in the CI run of section 7 on the idle machine before the
+gaps were allowed, and the dma_wr proof, whose two tasks run side by side,
+took 209 s and 92 s of the 1,000 s that make formal allows each proof. Run with sby outside the make
+targets, at the same time as the harness that assumed no gap, the dma_wr
+bmc task took 46 s against 48 s, so the gaps do not slow it.
+
+All three proofs stay bounded. On the write harness with gaps allowed,
+k-induction (smtbmc bitwuzla, depth 20) fails in its induction step on
+a_fv_client_room and a_fv_rsp_expected from an arbitrary start state, and
+would need invariants that tie the harness counters to the state of
+alc_dma_wr. abc pdr had proved 28 of the 42 assertions when it was stopped
+after 1,200 s at a load average of 9 to 14: every RTL assertion that the
+proof holds from alc_dma_wr and its FIFOs and arbiters, the limit of 2
+writes on the bus, and the hold, shape and response routing checks. The AW and W match, order, last
+flag, granted limit and client room checks were still open. Both runs used
+sby in prove mode on the harness of make formal, outside the make targets.
+
+The write replay drives gaps as well. After a beat of a burst is taken and
+the burst goes on, the client leaves a gap of 1 to 12 cycles one time in
+four. The replay fails unless 8 writes are outstanding during a gap at some
+point and at least 100 bursts with a gap end. In make formal it gave 1,601
+responses and 1,235 bursts with a gap (20,571 gap cycles), with 8 writes
+outstanding during a gap. Built once with mutant row 44 outside the make
+targets, it stopped at a_w_last_match in its tenth cycle out of reset.
+
+11. Timing estimates
 ====================
 
 make timing-slice and make timing-layout time the netlists of make
@@ -1133,7 +1226,7 @@ layout flow buffers them. At BC the flop endpoints hold with at least
 (wdog_limit_i) straight into a flop, because the 40 ps minimum input delay
 does not scale with the corner while the hold time of the flop does.
 
-11. Seed sweep
+12. Seed sweep
 ==============
 
 make regress runs the randomized tests on many seeds. It is not part of the

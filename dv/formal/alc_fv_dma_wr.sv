@@ -129,7 +129,9 @@ module alc_fv_dma_wr
 
   // Each client holds its accepted bursts in order. A beat carries the
   // client, its burst number and its position, so the W channel can be
-  // checked against the order of each client.
+  // checked against the order of each client. While wr_valid_i is low the
+  // client drives the complement of its next beat, so a beat taken in a gap
+  // reaches the W channel with data that no beat carries.
   logic  [NUM_CLIENTS-1:0][QueueDepth-1:0][ALC_LEN_W-1:0] cl_len_q;
   logic  [NUM_CLIENTS-1:0][QueueDepth-1:0][AddrWidth-1:0] cl_addr_q;
   qptr_t [NUM_CLIENTS-1:0]                                cl_wr_q;
@@ -140,6 +142,8 @@ module alc_fv_dma_wr
   logic  [NUM_CLIENTS-1:0][ ALC_LEN_W-1:0]                cl_beat_q;
   logic  [NUM_CLIENTS-1:0][CountWidth-1:0]                cl_out_q;
   logic  [NUM_CLIENTS-1:0]                                cl_end;
+  logic  [NUM_CLIENTS-1:0]                                cl_gap;
+  logic  [NUM_CLIENTS-1:0]                                cl_gap_q;
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     logic [TagWidth-1:0] tag;
@@ -150,8 +154,9 @@ module alc_fv_dma_wr
     assign cl_moving_o[c]  = (cl_beat_q[c] != '0);
     assign cl_end[c]       = (cl_beat_q[c] == cl_len_q[c][cl_rd_q[c][QueueWidth-1:0]]);
     assign tag             = {ClientWidth'(c), cl_rd_q[c][QueueWidth-1:0], cl_beat_q[c]};
-    assign wr_beat[c].data = ALC_DATA_W'(tag);
-    assign wr_beat[c].last = cl_end[c];
+    assign cl_gap[c]       = cl_moving_o[c] && !wr_valid_i[c];
+    assign wr_beat[c].data = wr_valid_i[c] ? ALC_DATA_W'(tag) : ~ALC_DATA_W'(tag);
+    assign wr_beat[c].last = wr_valid_i[c] ? cl_end[c] : !cl_end[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -161,16 +166,21 @@ module alc_fv_dma_wr
         cl_rd_q[c]   <= '0;
         cl_beat_q[c] <= '0;
         cl_out_q[c]  <= '0;
+        cl_gap_q[c]  <= 1'b0;
       end else begin
         if (req_fire[c]) begin
           cl_len_q[c][cl_wr_q[c][QueueWidth-1:0]]  <= wr_req_len_i[c];
           cl_addr_q[c][cl_wr_q[c][QueueWidth-1:0]] <= wr_req_addr_i[c];
           cl_wr_q[c]                               <= cl_wr_q[c] + 1'b1;
         end
+        if (cl_gap[c]) begin
+          cl_gap_q[c] <= 1'b1;
+        end
         if (beat_fire[c]) begin
           if (cl_end[c]) begin
             cl_beat_q[c] <= '0;
             cl_rd_q[c]   <= cl_rd_q[c] + 1'b1;
+            cl_gap_q[c]  <= 1'b0;
           end else begin
             cl_beat_q[c] <= cl_beat_q[c] + 1'b1;
           end
@@ -350,9 +360,10 @@ module alc_fv_dma_wr
   // Environment
   // ==========================================================================
 
-  // Clients keep requests and beats steady until taken, never cross 4 KB,
-  // offer beats only for accepted bursts and send a burst without a gap
-  // once its first beat is taken.
+  // Clients keep requests and beats steady until taken, never cross 4 KB
+  // and offer beats only for accepted bursts. Once a beat is taken, the
+  // client may hold wr_valid_i low for any number of cycles before its next
+  // beat, inside a burst as well as between bursts.
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_env
     `ALC_ASSUME(m_fv_req_hold, req_stall_q[c], wr_req_valid_i[c] && wr_req[c] == req_q[c])
     `ALC_ASSUME(m_fv_req_aligned, wr_req_valid_i[c], wr_req_addr_i[c][3:0] == 4'd0)
@@ -364,7 +375,6 @@ module alc_fv_dma_wr
     // verilator lint_on CMPCONST
     `ALC_ASSUME(m_fv_beat_open, wr_valid_i[c], cl_open_o[c])
     `ALC_ASSUME(m_fv_beat_hold, beat_stall_q[c], wr_valid_i[c])
-    `ALC_ASSUME(m_fv_beat_no_gap, cl_moving_o[c], wr_valid_i[c])
   end
 
   // The subordinate answers only bursts whose AW and last beat it has
@@ -432,5 +442,14 @@ module alc_fv_dma_wr
   `ALC_FV_COVER(c_fv_writes_full, axi_out_q == CountWidth'(MAX_WRITES))
   `ALC_FV_COVER(c_fv_late_first_beat, cl_open_o[0] && !wr_valid_i[0] && w_start_fire && w_client != '0)
   `ALC_FV_COVER(c_fv_two_waiting, id_ready_o[0] && id_ready_o[NUM_CLIENTS-1])
+
+  // Gaps inside a burst, with each limit reached during a gap and a burst
+  // that had a gap ending.
+  `ALC_FV_COVER(c_fv_gap_writes_full, axi_out_q == CountWidth'(MAX_WRITES) && cl_gap[0])
+  `ALC_FV_COVER(c_fv_gap_granted_full,
+                granted_q == CountWidth'(MAX_WRITES + NUM_CLIENTS) && cl_gap != '0)
+  `ALC_FV_COVER(c_fv_gap_room_full,
+                qptr_t'(cl_wr_q[0] - cl_b_q[0]) == qptr_t'(MAX_WRITES + 1) && cl_gap[0])
+  `ALC_FV_COVER(c_fv_gap_last_beat, beat_fire[0] && cl_end[0] && cl_gap_q[0])
 
 endmodule

@@ -31,8 +31,12 @@ module tb_fv_dma_wr;
   logic        [NumClients-1:0]                id_ready;
   logic        [NumClients-1:0]                req_taken_q;
   logic        [NumClients-1:0]                beat_taken_q;
+  int unsigned                                 gap_left[NumClients];
   int unsigned                                 responses = 0;
   int unsigned                                 most_out = 0;
+  int unsigned                                 most_out_gap = 0;
+  int unsigned                                 gap_cycles = 0;
+  int unsigned                                 gap_bursts = 0;
 
   always #1 clk_i = ~clk_i;
 
@@ -65,6 +69,13 @@ module tb_fv_dma_wr;
     beat_taken_q <= beat_valid & beat_ready;
     responses    <= responses + $countones(rsp_valid);
     if (u_harness.axi_out_q > most_out) most_out <= u_harness.axi_out_q;
+    if (rst_ni && u_harness.cl_gap != '0 && u_harness.axi_out_q > most_out_gap) begin
+      most_out_gap <= u_harness.axi_out_q;
+    end
+    if (rst_ni) begin
+      gap_cycles <= gap_cycles + $countones(u_harness.cl_gap);
+      gap_bursts <= gap_bursts + $countones(u_harness.beat_fire & u_harness.cl_end & u_harness.cl_gap_q);
+    end
   end
 
   // ==========================================================================
@@ -72,7 +83,9 @@ module tb_fv_dma_wr;
   // ==========================================================================
 
   // The tb sees the open and moving flags after the edge, so it holds a
-  // beat that was offered and not yet taken on its own.
+  // beat that was offered and not yet taken on its own. When a beat is
+  // taken and its burst goes on, the client leaves a gap of 1 to 12 cycles
+  // before the next beat one time in four, so the gaps fall inside bursts.
   task automatic drive(bit quiet);
     int unsigned pick;
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -86,10 +99,16 @@ module tb_fv_dma_wr;
           req_len[c] = ALC_LEN_W'(255 - int'(line));
         end
       end
-      if (cl_moving[c] || (beat_valid[c] && !beat_taken_q[c] && cl_open[c])) begin
+      if (beat_valid[c] && !beat_taken_q[c] && cl_open[c]) begin
         beat_valid[c] = 1'b1;
+      end else if (gap_left[c] != 0) begin
+        gap_left[c]   = gap_left[c] - 1;
+        beat_valid[c] = 1'b0;
+      end else if (cl_moving[c] && beat_taken_q[c] && $urandom_range(3) == 0) begin
+        gap_left[c]   = $urandom_range(11);
+        beat_valid[c] = 1'b0;
       end else begin
-        beat_valid[c] = cl_open[c] && ($urandom_range(1) == 0);
+        beat_valid[c] = cl_open[c] && (cl_moving[c] || $urandom_range(1) == 0);
       end
     end
     awready = ($urandom_range(3) != 0);
@@ -119,6 +138,7 @@ module tb_fv_dma_wr;
     bvalid     = 1'b0;
     bid        = '0;
     bresp      = '0;
+    gap_left   = '{default: 0};
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -133,8 +153,15 @@ module tb_fv_dma_wr;
       $display("FAIL tb_fv_dma_wr: only %0d responses", responses);
       $fatal(1);
     end
-    $display("PASS tb_fv_dma_wr: %0d responses, %0d writes outstanding at most", responses,
-             most_out);
+    if (most_out_gap != ALC_MAX_WR_OUT || gap_bursts < Cycles / 400) begin
+      $display("FAIL tb_fv_dma_wr: %0d bursts with a gap, at most %0d writes outstanding in a gap",
+               gap_bursts, most_out_gap);
+      $fatal(1);
+    end
+    $write("PASS tb_fv_dma_wr: %0d responses, %0d writes outstanding at most, ", responses,
+           most_out);
+    $display("%0d bursts with a gap (%0d gap cycles), %0d writes outstanding in a gap",
+             gap_bursts, gap_cycles, most_out_gap);
     $finish;
   end
 

@@ -155,14 +155,14 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,164 of 3,187), 98.7% branches (979 of 992), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
-| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
+| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes, write clients free to leave gaps of any length inside a burst | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), the read limits and the write limit reached by step 6, and each write limit during a gap by step 7 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 131 s beside the other proofs | | `make formal` |
 | same, two cores and two rings, with the RTL assertions except those on the freed remainder and gcd units | bounded, depth 48 | | `make formal` |
 | depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
 | exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 63 of 66, rows 17, 60 and 64 waived and proved equivalent (eqy and sby), 33 control and 33 datapath rows, at least one row in every file with logic and two in every such file over 300 lines | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s) | 1,800 s | `.ci/run` |
+| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps, `make formal` alone took 481 s and 273 s in two runs on the machine shared with other work (load average 7 to 12) | 1,800 s | `.ci/run`, `make formal` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -185,7 +185,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +11.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
-| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. k-induction fails without further invariants, and abc pdr had not converged on the write proof after three minutes |
+| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. On the write proof with gaps allowed, k-induction fails without further invariants, and abc pdr, stopped after 1,200 s, had proved 28 of its 42 assertions, but none of the match, order, last-beat, granted and room checks (sby in prove mode outside the make targets, doc/verification.rst section 10) |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. How many alc_derm clients of the 16-core build hold data back at once has not been measured |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
@@ -202,7 +202,6 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
-| write proof without gaps | the alc_dma write proof of `make formal` assumes that clients leave no gap inside a burst, which the port now allows. Gaps are checked by `make test-dma` (write_gap and random seeds 1 and 3) |
 | mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
 | testbench runs on after an error | a top-level test keeps running after its first error until its cycle watchdog, so a design stuck in reset costs every test its full cycle limit. test-mutkill-top stops at the first error and is used for the top-level mutant rows that need it |
 | abort windows reached by chance | the two abort faults of alc_core_ctrl now fixed (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) were found by the seed sweep in 8 of 201 seeds of tb_core abort. No directed test aims at the cancel cycle or at a fast drain of an aborted half, and named seed cases drift when RTL timing moves |
