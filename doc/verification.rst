@@ -325,7 +325,7 @@ client, which these runs reach. The write proof of make formal allows the
 same gaps, of any length (section 10).
 
 core abort_window and abort_window_crc aim at the abort windows that only
-the seed sweep of section 11 had reached. Each case runs three jobs from
+the seed sweep of section 12 had reached. Each case runs three jobs from
 reset: X decodes two iterations, Y waits in the other half, and Z is
 dispatched as soon as a half is free. Dispatch, load and drain run without
 gaps, and the record of a drained half is handed over in the cycle after
@@ -346,7 +346,7 @@ edge. abort_window_crc runs X in CRC mode with a CRC that never passes, so
 its aborts also meet the CRC passes and the final check. Each test makes
 541 runs in about 9 s at 512 couples.
 
-On the RTL of commit 5fa0035, from before the two fixes of section 11, both
+On the RTL of commit 5fa0035, from before the two fixes of section 12, both
 tests fail with the present testbench. With every assertion left running,
 a_start_engine_idle failed at offsets 0 to 2 after the last extrinsic write
 of half-iterations 1, 2 and 4 (a half started while alc_siso flushed), and
