@@ -95,7 +95,7 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    dispatch_wait, addr_stream_end, axi_desc_err,
                    axi_llr_err, axi_wr_err, axi_cwerr_wrap,
                    axi_rings_large, axi_desc_drop, axi_cring_hold,
-                   axi_abort_slow, axi_exokay
+                   axi_abort_slow, axi_exokay, zero_llr
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, seed cases random_seed1022,
@@ -137,6 +137,10 @@ Early stop by CRC, stability or either    core crc, core small (stable jobs),
                                           early_stop
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
+Masks that transmit nothing: LLR streams  zero_llr
+of zero beats decoded with no read,
+beside ordinary jobs on the same rings,
+at N = 48 and the build's largest N
 Re-encoder, packing, CRC and record       tb_encout, noiseless, smoke, random
 Ring abort                                abort, ctrl abort, ctrl abortdone, core abort
 Every aborted record below PROD at        abort_done
@@ -261,6 +265,45 @@ specification. The model's status must agree with them before the job is
 submitted, so the test also needs the model's validation to check the end
 of every used stream.
 
+zero_llr loads four profiles, DVB-RCS at N = 48, a random profile with a
+CRC at the build's largest N (1,024 couples) and two random profiles at a
+small and a middle N, and gives each three masks that transmit nothing:
+period 1 with every pattern clear, period 5 with only the pattern bits at
+or above PERIOD set, which no phase reaches, and period 32 with every
+pattern clear. Per profile it submits six such jobs, with one and with two
+to four replicas and with re-encoding off, at mother rate and punctured,
+each followed by an ordinary job on a standard mask on the same ring.
+Section 7.1 of the interface specification gives their LLR streams zero
+beats, and a punctured codeword of such a job has zero beats as well. The
+test watches every AR and AW request of the AXI4 manager port and fails on
+any that touches those buffers, and the cores must read exactly the beats
+of the ordinary jobs. Every zero-beat job must be taken by a core and
+decoded, and the scoreboard checks its record, extrinsic and decision
+writes and outputs against the model, whose results for it are also
+checked against the specification (no stream beat, no channel error, the
+decision and codeword lengths of section 7). Three more jobs put zero-beat
+streams at the top of the address space: a replica and a punctured
+codeword that start one and two beats below 2^ADDR_WIDTH are accepted,
+and a replica or a punctured codeword that starts at 2^ADDR_WIDTH is
+rejected with BAD_ADDRESS, as the model decides. On a copy of the test
+with a watched window laid over one ordinary LLR buffer and one decision
+buffer, the test failed on both.
+
+errors, axi_llr_err and axi_wr_err draw the mask again when a job that is
+to carry an injected LLR read error, or a write error on a punctured
+codeword, would transmit nothing, because such a job has no beat to fail.
+axi_err_soak keeps the model's outcome for such a job where it draws an
+LLR read error, and fails a decision burst where it would fail a punctured
+codeword of zero beats, with the same draws as before. The logs of these
+five runs of the list (axi_err_soak_seed1092 included) are the same as
+before the change. Random masks transmit nothing in about one draw of
+2,048: of the other runs of make test-top, axi_err_soak_seed1092 decodes one
+such job with a punctured codeword, which draws a decision write error,
+and random_seed1084 one without re-encoding. On a copy of errors that gave
+every job of its random profile a mask that transmits nothing, the test
+failed without the new draw (LLR_READ_ERR and WRITE_ERR expected, OK
+recorded) and passed with it.
+
 All of these tests pass on the present RTL (make test-top). addr_stream_end
 failed before validation checked the end of every used stream, with the
 seven cases whose stream starts below 2^ADDR_WIDTH decoded with status OK.
@@ -295,6 +338,8 @@ before any core is touched                     rejected job that a core takes at
                                                fails the test.
 Full-scale replicas of opposite sign           tb_derm (opposite_full, opposite_w4)
 Fully punctured positions                      tb_derm (punctured_phase, nothing_sent)
+A mask that transmits nothing for the whole    zero_llr, tb_derm (nothing_sent)
+job, so every LLR stream has zero beats
 Abort mid-decode while the successor job       abort, which fails unless the core monitor
 sits in the core's other buffer half           counts such an abort with the successor of
                                                another ring, and core abort, which aborts
@@ -380,11 +425,32 @@ cp_profile_swap                a profile disabled while descriptors of it wait i
                                the block, and a job fetched after its tables were    AXI4-Lite ports
                                rewritten and it was enabled again that ends OK or
                                NOT_CONVERGED
+cp_zero_beat_llr               a job whose LLR streams have zero beats, loaded by    alc_derm load and
+                               alc_derm with OK and no read request, then drained    read ports, alc_core
+                               by alc_core with OK or NOT_CONVERGED, with            drain port
+                               re-encoding off, at mother rate and punctured
 =============================  ====================================================  =====================
 
 A FREE half holds no job, so alc_slice never aborts it and the abort point
 has no FREE bin. The stability rule compares two half-iterations, so its
 first chance is half-iteration 2.
+
+cp_zero_beat_llr is sampled by an explicit call that passes the re-encoding
+mode. alc_cov_derm marks the tag of a job that it saw loaded with OK from
+streams of zero beats and no read request, and alc_cov_core samples the
+point when it drains that tag. A clocked group does not count these events
+correctly where the module has two or more instances. In the 2-core build
+a trial group of alc_cov_core, sampled on the falling edge while the
+one-cycle flag of such a drain was set, read that flag low and an instance
+number of 0 at all 24 of its samples, while the jobs drained 13 times on
+core 0 and 12 times on core 1, and its mode bins counted 6, 10 and 8
+against 8, 8 and 9. A group sampled by call counted 8, 8 and 9 from its
+argument, but read the same instance number, a module variable, as 0 at
+all 25 samples, so Verilator 5.052 reads the module variables of a cover
+group from the first instance. The clocked groups of alc_cov_core and
+alc_cov_derm, one instance per core, may therefore count other values than
+those of their events in the top-level builds. Which of their hits the unit
+benches, with one instance each, reach on their own has not been checked.
 
 The points sampled on the alc_top ports decode the traffic as software and
 memory see it. A descriptor is read from its beat of words 0 to 3 on AXI ID
@@ -421,16 +487,17 @@ Exclusions are listed in dv/coverage/exclude.tsv, each with its reason.
 They are limited to recovery arms of state registers that only ever take
 enumerated values.
 
-The results of make coverage on the merged data are given below.
+The results of make coverage on the merged data, on the RTL of commit
+0fd272b with zero_llr in the list, are given below.
 
 =============================  =====================
 Measure                        Result
 =============================  =====================
-Source lines                   3,001 of 3,018, 99.4 %
-Branch points                  895 of 904, 99.0 %
-Lines and branches             3,896 of 3,922, 99.3 %
-Cover points                   24 of 24 hit
-Cover group bins               75 of 75 hit
+Source lines                   3,170 of 3,193, 99.3 %
+Branch points                  983 of 996, 98.7 %
+Lines and branches             4,153 of 4,189, 99.1 %
+Cover points                   25 of 25 hit
+Cover group bins               78 of 78 hit
 =============================  =====================
 
 7. CI run

@@ -11,6 +11,10 @@ package alc_cov_pkg;
   int unsigned cores_bound      = 0;
   int unsigned cores_overlapped = 0;
 
+  // Tags of the jobs that alc_derm loaded with OK from LLR streams of zero
+  // beats without a read request, until alc_core drains them
+  bit          zero_beat_tags[int unsigned];
+
 endpackage
 
 // ============================================================================
@@ -532,6 +536,8 @@ module alc_cov_derm
   logic                       unpacked_q;
   logic                       opposite_full_q;
   logic                       punctured_phase_q;
+  logic                       req_now;
+  int unsigned                job_reads;
 
   // Values transmitted by one replica over the whole block
   function automatic int unsigned count_values(input alc_load_ctx_t ctx);
@@ -595,6 +601,8 @@ module alc_cov_derm
     return 1'b0;
   endfunction
 
+  assign req_now = rd_req_valid_o && rd_req_ready_i;
+
   always @(posedge clk_i) begin
     unpacked_q <= 1'b0;
     if (!rst_ni) begin
@@ -603,9 +611,11 @@ module alc_cov_derm
       job             = '0;
       beat_index      = 0;
       stream_beats    = 0;
+      job_reads       = 0;
       opposite_full   = 1'b0;
       punctured_phase = 1'b0;
     end else begin
+      if (req_now) job_reads++;
 
       // LLR beats, matched to their replica by address
       if (rd_req_valid_o && rd_req_ready_i) requests_q.push_back(rd_req_o);
@@ -654,6 +664,9 @@ module alc_cov_derm
         unpacked_q        <= 1'b1;
         opposite_full_q   <= opposite_full;
         punctured_phase_q <= punctured_phase;
+        if (stream_beats == 0 && job_reads == 0) begin
+          alc_cov_pkg::zero_beat_tags[int'(job.tag)] = 1'b1;
+        end
       end
 
       // Job taken
@@ -663,6 +676,7 @@ module alc_cov_derm
         stream_beats    = (stream_values * int'(load_ctx_i.llr_width) + ALC_DATA_W - 1) / ALC_DATA_W;
         opposite_full   = 1'b0;
         punctured_phase = has_punctured_phase(load_ctx_i);
+        job_reads       = int'(req_now);
         beats.delete();
       end
     end
@@ -789,6 +803,31 @@ module alc_cov_core
   assign drained    = drain_valid_o && drain_ready_i;
   assign half_limit = ALC_HALF_W'({drain_iterations, 1'b0});
   assign stopped    = (drain_status_o == ALC_ST_OK) && (drain_es_mode != ALC_ES_OFF);
+
+  // A job that alc_derm loaded from streams of zero beats without a read,
+  // drained after its decode with OK or NOT_CONVERGED. Where a build holds
+  // several cores, Verilator 5.052 reads the module variables of a cover
+  // group from the first instance, so this group takes its value as the
+  // argument of an explicit sample call.
+  covergroup cg_zero_llr with function sample (alc_reenc_mode_e reenc_mode);
+    cp_decoded: coverpoint reenc_mode {
+      bins reenc_off   = {ALC_REENC_OFF};
+      bins mother_rate = {ALC_REENC_MOTHER};
+      bins punctured   = {ALC_REENC_PUNCTURE};
+    }
+  endgroup
+
+  cg_zero_llr zero_llr_cov = new();
+
+  always @(posedge clk_i) begin
+    if (rst_ni && drained && alc_cov_pkg::zero_beat_tags.exists(int'(drain_ctx_o.tag))) begin
+      alc_cov_pkg::zero_beat_tags.delete(int'(drain_ctx_o.tag));
+      if ((drain_status_o == ALC_ST_OK || drain_status_o == ALC_ST_NOT_CONVERGED) &&
+          drain_half_iters_o != '0) begin
+        zero_llr_cov.sample(drain_ctx_o.reenc_mode);
+      end
+    end
+  end
 
   // A FREE half holds no job, so alc_slice never aborts it.
   covergroup cg_abort @(negedge clk_i iff (rst_ni && abort_rise_q));

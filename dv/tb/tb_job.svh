@@ -91,6 +91,19 @@ class tb_job;
     return exp_status == ALC_ST_OK || exp_status == ALC_ST_NOT_CONVERGED;
   endfunction
 
+  // The job's mask transmits no value (interface section 7.1), so its LLR
+  // streams and a punctured codeword have zero beats. Known before prepare.
+  function bit sends_nothing();
+    if (mask < 0 || mask >= ALC_NUM_MASKS || prof.mask_period[mask] < 1 ||
+        prof.mask_period[mask] > ALC_MASK_LEN) begin
+      return 1'b0;
+    end
+    for (int k = 0; k < n_couples; k++) begin
+      for (int s = 0; s < ALC_NUM_STREAMS; s++) if (prof.transmitted(mask, k, s) != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // ==========================================================================
   // Descriptor image
   // ==========================================================================

@@ -479,6 +479,9 @@ class tb_tests;
       env.randomize_job(job);
       if (p == 0) job.es_mode = ALC_ES_OFF;
       if (j % 4 == 3 && job.reenc_mode == ALC_REENC_OFF) job.reenc_mode = ALC_REENC_MOTHER;
+      // A mask that transmits nothing leaves no LLR beat, nor punctured codeword beat, to fail.
+      while ((j % 4 == 1 || (j % 4 == 3 && job.reenc_mode == ALC_REENC_PUNCTURE)) &&
+             job.sends_nothing()) job.mask = $urandom_range(ALC_NUM_MASKS - 1, 0);
       env.prepare(job);
       case (j % 4)
         1: begin

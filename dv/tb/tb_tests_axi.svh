@@ -301,6 +301,8 @@ task test_axi_llr_err();
     job.replicas   = cases[c][0];
     job.llr_width  = 8;
     job.lsb_scale  = 2;
+    // A mask that transmits nothing gives a stream of zero beats, with no beat to fail.
+    while (job.sends_nothing()) job.mask = $urandom_range(ALC_NUM_MASKS - 1, 0);
     env.prepare(job);
     beats = (job.stream_bytes + 15) / 16;
     for (int r = 0; r < job.replicas; r++) begin
@@ -366,6 +368,10 @@ task test_axi_wr_err();
     failed_before  = env.mem.w_failed.size();
     job            = axi_short_job(1, large_n);
     job.reenc_mode = cases[c][3];
+    // A punctured codeword of a mask that transmits nothing has zero beats, none to fail.
+    while (job.reenc_mode == ALC_REENC_PUNCTURE && job.sends_nothing()) begin
+      job.mask = $urandom_range(ALC_NUM_MASKS - 1, 0);
+    end
     env.mem.err_resp = cases[c][2];
     prepare_straddled(job, 1 + c % 5, 2 + c % 7);
     if (cases[c][0] != 1) begin
@@ -1147,18 +1153,24 @@ task test_axi_err_soak();
       case (job.accepted() ? $urandom_range(2, 0) : 2)
         0: begin
           int r;
+          int beat;
           r     = $urandom_range(job.replicas - 1, 0);
           beats = (job.stream_bytes + 15) / 16;
-          env.mem.err_read_beat.push_back(beat_region($sformatf("tag %0h LLR", job.tag),
-                                                      job.llr_addr[r] + 16 *
-                                                      $urandom_range(beats - 1, 0)));
-          job.inject = ALC_ST_LLR_READ_ERR;
+          beat  = $urandom_range(beats - 1, 0);
+          // A mask that transmits nothing gives zero LLR beats, no read to fail: model outcome.
+          if (beats != 0) begin
+            env.mem.err_read_beat.push_back(beat_region($sformatf("tag %0h LLR", job.tag),
+                                                        job.llr_addr[r] + 16 * beat));
+            job.inject = ALC_ST_LLR_READ_ERR;
+          end
         end
         1: begin
           longint unsigned base;
           base  = job.dec_addr;
           beats = job.dec_bytes / 16;
-          if (job.reenc_mode != ALC_REENC_OFF && $urandom_range(1, 0) == 1) begin
+          // a punctured codeword of a mask that transmits nothing has no beat to fail
+          if (job.reenc_mode != ALC_REENC_OFF && $urandom_range(1, 0) == 1 &&
+              job.code_bytes != 0) begin
             base  = job.code_addr;
             beats = job.code_bytes / 16;
           end

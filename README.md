@@ -153,7 +153,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 7a8655f | 2,886 of 2,900 runs pass, the 14 failures all ctrl profswap, whose stimulus timing was then corrected (201 of 201 seeds pass) | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 51 of 51 pass, 674,832 extrinsic writes checked | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 198 s to build and 530 s to run the 51 tests | | `make gl-top` |
-| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,164 of 3,187), 98.7% branches (979 of 992), 24 of 24 cover points (75 of 75 cover group bins) | 90% | `make coverage` |
+| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,170 of 3,193), 98.7% branches (983 of 996), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), both limits reached by step 6 | | `make formal` |
 | proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 131 s beside the other proofs | | `make formal` |
@@ -198,7 +198,8 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
 | abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
 | profile references of waiting jobs | STATUS.REFS of a profile reads 0 for validated jobs that wait under DISPATCH_HOLD, and the specification does not say when the job's own copy of the profile is complete, so software cannot use REFS to see waiting jobs |
-| mask that transmits nothing | a mask whose patterns send no value for a job gives an LLR stream of zero beats, which the block decodes without a read. No directed test or cover point reaches it, and random masks reach it about once in 2,048 draws. The LLR read-error tests (errors, axi_llr_err, axi_err_soak) assume that every job reads at least one beat |
+| mask that transmits nothing | zero_llr and the cover point cp_zero_beat_llr reach jobs whose mask sends no value, so that every LLR stream has zero beats, and the LLR read-error tests no longer give such a job an error that it cannot meet. The interface specification covers the case only through the stream lengths of sections 7.1 and 9.1. It does not say in words that a stream of zero beats is neither read nor written, and by the rule of section 9.1 (rejected when A + 16 L is above 2^ADDR_WIDTH) a zero-beat stream that starts at 2^ADDR_WIDTH would be accepted, which the model and the RTL reject with BAD_ADDRESS (zero_llr) |
+| cover groups of several instances | Verilator 5.052 reads the module variables of a cover group from the first instance of its module, so in the builds of two or more cores the clocked groups of alc_cov_core and alc_cov_derm may count values of core 0 at the events of other cores (doc/verification.rst section 5). cp_zero_beat_llr is sampled by call with its value as the argument, and the other points have not been reworked |
 | stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
