@@ -621,7 +621,7 @@ A profile holds one code. Its registers sit at ``0x1000 + 0x200 p``.
    * - 0x084 + 0x20 m + 4 s
      - MASK m PATTERN s (s = 0 to 5: A, B, Y1, W1, Y2, W2)
      - none
-     - bit f set transmits stream s at phase f
+     - bit f set transmits stream s at phase f, and bits at or above PERIOD are ignored
 
 The taps, period, window and prologue fields have the meaning given in the
 decoder specification. WINDOW64 selects W = 64 (else 32). SCALE entry ``i``
@@ -724,6 +724,9 @@ couple ``k`` belong to interleaved couple ``k``. Stream ``s`` of couple ``k``
 is transmitted when bit ``k mod PERIOD`` of the job's mask PATTERN ``s`` is
 set. The stream occupies ``ceil(T * LLR_WIDTH / 128)`` beats, where ``T`` is
 the number of transmitted values, and the block reads exactly those beats.
+A mask that transmits no value of a job (``T`` = 0) gives streams of zero
+beats. The block then reads nothing, writes no re-encoded output in
+REENC_MODE 2, and decodes the job with every channel value zero.
 All replicas of a job have the same layout. The conversion to internal
 channel values is given in the decoder specification.
 
@@ -883,7 +886,8 @@ PATTERN ``s`` of the job's mask.
    * - CODE_ADDR, REENC_MODE 2
      - ``ceil(T / 128)``
 
-A stream of zero beats is checked by its start address alone. A rejected
+A stream of zero beats is checked by its start address alone, which must be
+16-byte aligned and below ``2^ADDR_WIDTH``. A rejected
 descriptor gets a record with its status and touches no core.
 
 9.2 Outcomes
