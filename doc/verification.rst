@@ -43,7 +43,11 @@ dv/mutants/mutants.tsv, each applied to a copy of the RTL and run against
 the test named in its row.
 
 Every test runs on a fixed seed, prints a PASS or FAIL line and stops with a
-failure when its cycle watchdog expires.
+failure when its cycle watchdog expires. In the top-level testbench each
+long-running process draws from a random stream of its own, seeded from the
+test seed and the process's name, so that memory latency, backpressure and
+register polling do not move the jobs and profiles that a test draws
+(section 12).
 
 2. Test targets
 ===============
@@ -1215,6 +1219,9 @@ sweep.
 
 Every failing seed is kept as a named seed case. The top-level cases are
 entries of dv/tb/tests.list named NAME_seedN, which run the sequence NAME.
+The four top-level cases were found while every top-level process drew from
+one shared generator. Since the streams of section 12 they keep their seeds
+but draw other jobs, so they no longer replay the stimulus that failed.
 The unit cases are in CORE_SEED_CASES of dv/core/test.mk and
 CTRL_SEED_CASES of dv/ctrl/test.mk. The cases are listed below.
 
@@ -1315,3 +1322,131 @@ RTL whose table lock ignored references, the new refusal check failed in
 the first phase beside the older one of the second. The third sweep passed
 every other run, and the whole sweep was not run again after the profswap
 change.
+
+12. Random streams of the top-level testbench
+=============================================
+
+In Verilator 5.052 a process that has no std::process object draws every
+$urandom, in any task or function it calls, from one generator per thread.
+The top-level testbench named no std::process before, so the test sequence,
+the five channel loops of the AXI memory model, the completion consumer and
+the AXI4-Lite driver took their values in turn from one sequence, and a
+change that moved RTL timing alone changed the jobs and profiles that a
+fixed-seed test drew. Once std::process is used, every process that can
+reach it gets a generator of its own, and $urandom draws from the generator
+of the process that calls it.
+
+The testbench now seeds each long-running process at its start with
+tb_seed_process(NAME) of tb_pkg, which calls std::process::self().srandom
+with an FNV-1a hash of the four bytes of the test seed (+verilator+seed+N,
+0 without it) and the name. The named processes are listed below.
+
+=====================  =====================================  ==============================================
+Name                   Process                                What it draws
+=====================  =====================================  ==============================================
+test                   the initial block of tb_top, which     profiles, jobs, information bits and noise,
+                       runs the test sequence                 buffer offsets, ring choices, test waits
+mem ar, r, aw, w, b    the five channel loops of tb_axi_mem   ready, latency, gaps, long stalls and the
+                                                              reorder picks of the memory model
+consumer               tb_env consumer, in every test that    nothing but the driver's draws at present
+                       forks it
+submitter R phase P    the ring submitters of                 the jobs of ring R in phase P
+                       axi_rings_small
+table accesses         the table register loop of             the table words it reads and writes
+                       regs_tables
+=====================  =====================================  ==============================================
+
+The AXI4-Lite driver is shared by the test sequence, the consumer and the
+forked branches of the register tests, so its delays and PROT values come
+from an object stream of its own (tb_stream "axil", reached through
+randomize(), because $urandom in a method would draw from the caller's
+stream). Verilator also makes a process for each nonblocking assignment in
+a task and for each fork branch, and seeds it with two draws from the
+stream of the process that runs the statement. Every driver task therefore
+saves the caller's stream state on entry and puts it back on return, so
+that a test's later draws do not depend on how many accesses it made. The
+other forked processes are left unnamed: the short fork..join branches of
+the register tests, and id_monitor of the AXI tests, the sampling loop of
+the throughput tests and trace_edges and read_stream of the rule tests,
+which draw nothing of their own. Verilator seeds each of them from its
+parent's stream at the fork, at a point fixed by the parent's own
+sequence.
+
+What this guarantees, for one seed and one build: the draws of each named
+process depend only on the seed, its name and the order of its own draws.
+The jobs and profiles that the test sequence draws do not change when the
+memory model, the consumer or the driver draw a different number of times,
+that is, when RTL timing moves memory latency, backpressure, register
+polling or the arrival of records. A different seed still changes every
+stream.
+
+What it does not guarantee:
+
+* Draws that the test sequence itself makes a number of times that the
+  design decides. A loop that draws while it waits for the design still
+  moves the draws after it.
+* The order of processes that share state. The submitters of
+  axi_rings_small draw the same jobs per ring, but take tags and buffer
+  addresses from the shared counter and cursor in the order in which they
+  run. The driver's stream is shared, so which delay an access gets
+  depends on the order of the accesses of the test and the consumer.
+* The draws of the memory model and the consumer, which are made per cycle
+  or per request and so follow the design's timing by nature.
+* Outcomes that depend on timing, such as which jobs take a profile before
+  it is disabled (profile_swap) or which jobs an abort reaches.
+* Draws that the test sequence makes after a fork..join_none and before its
+  next wait. Verilator leaves the new branch's process current until then,
+  so these draws come from that branch's first state, which the parent's
+  sequence fixes, and the branch seeds itself when it starts.
+* The unit testbenches. tb_ctrl, whose memory model and core stub share
+  one generator, is unchanged.
+* Another simulator or Verilator version. dv/tb/rng_check.sv is a small
+  check of the behaviour relied on, outside every make target, and should
+  be run again when Verilator changes.
+
+rng_check.sv has a test process A that draws two values per step and makes
+NW driver accesses per step (each with a fork and a nonblocking
+assignment), and a memory loop B that draws NB values per cycle. Built with
+-DSHARED, which names no std::process as in the old testbench, the twelve
+draws of A differ between every pair of NB in 1 and 3 and NW in 1 and 2.
+Built without it, the twelve draws of A and the first eight draws of B are
+the same for all four pairs on seeds 5 and 6, and differ between the seeds.
+With +NORESTORE, which leaves out the driver's save and restore, A's draws
+differ between NW 1 and 2.
+
+The same was checked on the 4-core testbench, on copies whose memory model
+defaults were changed from 70 to 55 percent AR ready and from 20 to 35
+percent R gaps, with +VERBOSE, comparing the submit lines, the tap counts
+and the check counts of each batch. The changed defaults move the design's
+timing in random, axi_rings_small and profile_swap, and leave memstress
+unchanged, because memstress sets its own memory knobs.
+
+================  ===============================  ===============================
+Test              Lines that differ, old seeding   Lines that differ, new seeding
+================  ===============================  ===============================
+random            39 of 56                         0 of 56
+memstress         0 of 27                          0 of 27
+axi_rings_small   43 of 50                         12 of 50: the same 49 jobs,
+                                                   with tags and slots in another
+                                                   order
+profile_swap      28 of 31                         1 of 31: the same jobs, and
+                                                   another count of checked
+                                                   extrinsic writes
+================  ===============================  ===============================
+
+A first form that seeded the processes and gave the driver its own stream,
+but did not restore the caller's state in every driver task, still changed
+37 of the 56 lines of random. The test's register accesses at the end of
+the first batch varied in number with the timing, and each took draws from
+the test's stream for the processes of the driver's nonblocking
+assignments. With the new seeding, seeds 1001 and 1002 of random still
+differ in all 48 submit lines.
+
+With the new seeding, make test-top passed all 51 of its tests and
+make test-top-full passed full. make perf-top met both targets. Throughput
+is 987.4 Mbit/s with one replica (992.3 with the old seeding, on the same
+RTL), 988.4 with two and 592.6 with four (596.6 before), and the four
+latency runs are unchanged (10,811, 10,898, 10,863 and 11,195 cycles).
+make coverage hit every cover point (24 of 24, 75 of 75 bins), with 99.3%
+of lines and 98.7% of branches, and the six mutant rows that top-level
+tests kill (52, 57, 58, 59, 74 and 75) were killed again.

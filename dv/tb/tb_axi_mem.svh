@@ -293,6 +293,7 @@ class tb_axi_mem;
   task ar_loop();
     tb_burst_t burst;
     tb_region  region;
+    tb_seed_process("mem ar");
     forever begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin
@@ -355,6 +356,7 @@ class tb_axi_mem;
     longint unsigned addr;
     logic [127:0]    data;
     tb_region        region;
+    tb_seed_process("mem r");
     active = 1'b0;
     beat   = 0;
     forever begin
@@ -473,6 +475,7 @@ class tb_axi_mem;
   task aw_loop();
     tb_burst_t burst;
     tb_region  region;
+    tb_seed_process("mem aw");
     forever begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin
@@ -514,6 +517,7 @@ class tb_axi_mem;
     tb_wbeat_t       beat;
     longint unsigned addr;
     tb_region        region;
+    tb_seed_process("mem w");
     forever begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin
@@ -596,6 +600,7 @@ class tb_axi_mem;
     tb_region  region;
     int        pick;
     longint    oldest;
+    tb_seed_process("mem b");
     forever begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) begin

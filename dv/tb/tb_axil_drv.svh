@@ -9,15 +9,23 @@ class tb_axil_drv;
   semaphore          lock;
   int                delay_pct = 30;
 
+  // Delays and PROT values come from the driver's own stream, so that how
+  // often a process polls a register does not move its stimulus draws. Every
+  // task also puts back the caller's stream state on return, because the
+  // simulator seeds the process that it makes for each nonblocking assignment
+  // and fork branch from the caller's stream.
+  tb_stream          rng;
+
   function new(virtual tb_axil_if vif, virtual tb_clk_if cif);
     this.vif  = vif;
     this.cif  = cif;
     this.lock = new(1);
+    this.rng  = new("axil");
   endfunction
 
   function int delay();
-    if ($urandom_range(99, 0) >= delay_pct) return 0;
-    return $urandom_range(3, 1);
+    if (rng.range(99, 0) >= delay_pct) return 0;
+    return rng.range(3, 1);
   endfunction
 
   function void idle();
@@ -36,7 +44,9 @@ class tb_axil_drv;
 
   task write_raw(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                  output int resp);
-    bit abandoned;
+    bit    abandoned;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     lock.get();
     abandoned = 1'b0;
     fork
@@ -44,7 +54,7 @@ class tb_axil_drv;
         repeat (delay()) @(posedge vif.clk_i);
         vif.awvalid <= 1'b1;
         vif.awaddr  <= addr;
-        vif.awprot  <= 3'($urandom_range(7, 0));
+        vif.awprot  <= 3'(rng.range(7, 0));
         do begin
           @(posedge vif.clk_i);
           if (!cif.rst_n) abandoned = 1'b1;
@@ -75,16 +85,19 @@ class tb_axil_drv;
     end
     resp = abandoned ? -1 : int'(vif.bresp);
     lock.put();
+    std::process::self().set_randstate(caller_state);
   endtask
 
   task read_raw(input logic [15:0] addr, output logic [31:0] data, output int resp);
-    bit abandoned;
+    bit    abandoned;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     lock.get();
     abandoned = 1'b0;
     repeat (delay()) @(posedge vif.clk_i);
     vif.arvalid <= 1'b1;
     vif.araddr  <= addr;
-    vif.arprot  <= 3'($urandom_range(7, 0));
+    vif.arprot  <= 3'(rng.range(7, 0));
     do begin
       @(posedge vif.clk_i);
       if (!cif.rst_n) abandoned = 1'b1;
@@ -103,6 +116,7 @@ class tb_axil_drv;
     data = vif.rdata;
     resp = abandoned ? -1 : int'(vif.rresp);
     lock.put();
+    std::process::self().set_randstate(caller_state);
   endtask
 
   // ==========================================================================
@@ -115,11 +129,13 @@ class tb_axil_drv;
   int channel_timeout = 4000;
 
   task send_aw(input logic [15:0] addr, input int gap = 0);
-    int waited;
+    int    waited;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     repeat (gap) @(posedge vif.clk_i);
     vif.awvalid <= 1'b1;
     vif.awaddr  <= addr;
-    vif.awprot  <= 3'($urandom_range(7, 0));
+    vif.awprot  <= 3'(rng.range(7, 0));
     waited = 0;
     do begin
       @(posedge vif.clk_i);
@@ -127,10 +143,13 @@ class tb_axil_drv;
     end while (!vif.awready && waited < channel_timeout);
     vif.awvalid <= 1'b0;
     if (!vif.awready) tb_error($sformatf("write address %h not taken", addr));
+    std::process::self().set_randstate(caller_state);
   endtask
 
   task send_w(input logic [31:0] data, input logic [3:0] strb = 4'hF, input int gap = 0);
-    int waited;
+    int    waited;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     repeat (gap) @(posedge vif.clk_i);
     vif.wvalid <= 1'b1;
     vif.wdata  <= data;
@@ -142,14 +161,17 @@ class tb_axil_drv;
     end while (!vif.wready && waited < channel_timeout);
     vif.wvalid <= 1'b0;
     if (!vif.wready) tb_error($sformatf("write data %h not taken", data));
+    std::process::self().set_randstate(caller_state);
   endtask
 
   task send_ar(input logic [15:0] addr, input int gap = 0);
-    int waited;
+    int    waited;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     repeat (gap) @(posedge vif.clk_i);
     vif.arvalid <= 1'b1;
     vif.araddr  <= addr;
-    vif.arprot  <= 3'($urandom_range(7, 0));
+    vif.arprot  <= 3'(rng.range(7, 0));
     waited = 0;
     do begin
       @(posedge vif.clk_i);
@@ -157,11 +179,14 @@ class tb_axil_drv;
     end while (!vif.arready && waited < channel_timeout);
     vif.arvalid <= 1'b0;
     if (!vif.arready) tb_error($sformatf("read address %h not taken", addr));
+    std::process::self().set_randstate(caller_state);
   endtask
 
   // BREADY stays low for hold cycles first. The response is -1 on a time-out.
   task take_b(output int resp, input int hold = 0);
-    int waited;
+    int    waited;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     repeat (hold) @(posedge vif.clk_i);
     vif.bready <= 1'b1;
     waited = 0;
@@ -172,10 +197,13 @@ class tb_axil_drv;
     vif.bready <= 1'b0;
     resp = vif.bvalid ? int'(vif.bresp) : -1;
     if (!vif.bvalid) tb_error("no write response");
+    std::process::self().set_randstate(caller_state);
   endtask
 
   task take_r(output logic [31:0] data, output int resp, input int hold = 0);
-    int waited;
+    int    waited;
+    string caller_state;
+    caller_state = std::process::self().get_randstate();
     repeat (hold) @(posedge vif.clk_i);
     vif.rready <= 1'b1;
     waited = 0;
@@ -187,6 +215,7 @@ class tb_axil_drv;
     data = vif.rdata;
     resp = vif.rvalid ? int'(vif.rresp) : -1;
     if (!vif.rvalid) tb_error("no read response");
+    std::process::self().set_randstate(caller_state);
   endtask
 
   // ==========================================================================

@@ -295,6 +295,7 @@ class tb_env;
 
   task consumer();
     int waited;
+    tb_seed_process("consumer");
     consumer_run = 1'b1;
     while (consumer_run) begin
       waited = 0;

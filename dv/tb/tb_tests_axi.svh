@@ -591,7 +591,9 @@ task test_axi_rings_small();
     for (int r = 0; r < ALC_NUM_RINGS; r++) begin
       fork
         automatic int ring = r;
+        automatic int round = phase;
         begin
+          tb_seed_process($sformatf("submitter %0d phase %0d", ring, round));
           for (int j = 0; j < jobs_per_ring; j++) begin
             tb_job job;
             int    p;

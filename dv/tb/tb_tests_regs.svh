@@ -1255,21 +1255,24 @@
     accesses = 0;
     env.axil.delay_pct = 0;
     fork
-      while (running) begin
-        int          p;
-        int          i;
-        logic [15:0] offset;
-        logic [31:0] value;
-        p = $urandom_range(1, 0);
-        i = $urandom_range(offsets0.size() - 1, 0);
-        env.axil.read_check(prof_reg(p, p ? offsets1[i] : offsets0[i]),
-                            p ? values1[i] : values0[i]);
-        env.axil.write(prof_reg(p, p ? offsets1[i] : offsets0[i]), 32'h5A5A_5A5A, 2);
-        offset = offsets0[$urandom_range(offsets0.size() - 1, 0)];
-        value  = $urandom();
-        env.axil.write(prof_reg(6, offset), value);
-        env.axil.read_check(prof_reg(6, offset), value, prof_field_mask(offset));
-        accesses++;
+      begin
+        tb_seed_process("table accesses");
+        while (running) begin
+          int          p;
+          int          i;
+          logic [15:0] offset;
+          logic [31:0] value;
+          p = $urandom_range(1, 0);
+          i = $urandom_range(offsets0.size() - 1, 0);
+          env.axil.read_check(prof_reg(p, p ? offsets1[i] : offsets0[i]),
+                              p ? values1[i] : values0[i]);
+          env.axil.write(prof_reg(p, p ? offsets1[i] : offsets0[i]), 32'h5A5A_5A5A, 2);
+          offset = offsets0[$urandom_range(offsets0.size() - 1, 0)];
+          value  = $urandom();
+          env.axil.write(prof_reg(6, offset), value);
+          env.axil.read_check(prof_reg(6, offset), value, prof_field_mask(offset));
+          accesses++;
+        end
       end
     join_none
 

@@ -187,6 +187,7 @@ module tb_top
   string      test_name;
 
   initial begin
+    tb_seed_process("test");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("VERBOSE");
 

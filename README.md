@@ -122,8 +122,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
-| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 992.3 Mbit/s | 850 Mbit/s | `make perf-top` |
-| same with two and four replicas | 988.4 and 596.6 Mbit/s | none | `make perf-top` |
+| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.4 Mbit/s (992.3 before the testbench's per-process random streams) | 850 Mbit/s | `make perf-top` |
+| same with two and four replicas | 988.4 and 592.6 Mbit/s (988.4 and 596.6 before) | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,811 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs | 10,898 and 10,863 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 1/3 with W = 64 | 11,195 cycles | 11,500 cycles | `make perf-top` |
@@ -189,7 +189,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. How many alc_derm clients of the 16-core build hold data back at once has not been measured |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
-| four replicas below the port rate | with four replicas the read port carries 0.84 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 596.6 Mbit/s |
+| four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
@@ -199,7 +199,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort under DISPATCH_HOLD behind another ring | with DISPATCH_HOLD set and a job of another ring ahead of the aborting ring's job in the wait places, an abort was seen still busy after about 21,000 cycles in an early form of dispatch_wait. doc/interface.rst section 9.3 covers only the case where both wait places hold jobs of other rings, so this case has no stated outcome and no test |
 | profile references of waiting jobs | STATUS.REFS of a profile reads 0 for validated jobs that wait under DISPATCH_HOLD, and the specification does not say when the job's own copy of the profile is complete, so software cannot use REFS to see waiting jobs |
 | mask that transmits nothing | a mask whose patterns send no value for a job gives an LLR stream of zero beats, which the block decodes without a read. No directed test or cover point reaches it, and random masks reach it about once in 2,048 draws. The LLR read-error tests (errors, axi_llr_err, axi_err_soak) assume that every job reads at least one beat |
-| stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
+| stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory model's own draws and the unit testbenches, tb_ctrl among them. The four top-level seed cases keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour that dv/tb/rng_check.sv checks (doc/verification.rst section 12) |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
 | write proof without gaps | the alc_dma write proof of `make formal` assumes that clients leave no gap inside a burst, which the port now allows. Gaps are checked by `make test-dma` (write_gap and random seeds 1 and 3) |
