@@ -1052,18 +1052,18 @@ the last LLR beat.
      - read bursts outstanding, mean
    * - 1
      - 282
-     - 992.3 Mbit/s
+     - 987.4 Mbit/s
      - 0.43
-     - 8.1
+     - 8.2
    * - 2
      - 564
      - 988.4 Mbit/s
-     - 0.75
-     - 14.2
+     - 0.74
+     - 14.1
    * - 4
      - 1,128
-     - 596.6 Mbit/s
-     - 0.84
+     - 592.6 Mbit/s
+     - 0.83
      - 15.7
 
 Two replicas cost nothing, because each load still fits under the decode of
