@@ -42,8 +42,7 @@ package tb_pkg;
   // Each long-running testbench process draws from a stream of its own,
   // seeded from the test seed (+verilator+seed+N, 0 without it) and the
   // process's fixed name by FNV-1a, so that its draws do not depend on when
-  // other processes draw. doc/verification.rst section 12 says what this
-  // guarantees.
+  // other processes draw.
   function automatic int unsigned tb_stream_seed(string name);
     int unsigned seed;
     int unsigned h;
