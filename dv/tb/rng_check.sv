@@ -1,25 +1,6 @@
 // ============================================================================
-// rng_check.sv : scratch check of per-process random streams in Verilator
+// rng_check.sv : per-process random streams in Verilator
 // ============================================================================
-//
-// Not part of any make target. It shows what the seeding of dv/tb relies on,
-// and should be run again when Verilator changes:
-//
-//   $ verilator --binary --timing -Wno-fatal -Wno-lint dv/tb/rng_check.sv \
-//     --Mdir build/rng/own -o rng_check
-//   $ verilator --binary --timing -Wno-fatal -Wno-lint -DSHARED dv/tb/rng_check.sv \
-//     --Mdir build/rng/shared -o rng_check
-//   build/rng/own/rng_check +verilator+seed+5 +NB=1 +NW=1    (and NB=3, NW=2)
-//
-// Process A (the test) draws two values per step, process B (a memory loop)
-// draws NB values per cycle, and A makes NW driver accesses per step, each
-// with a fork and a nonblocking assignment. With -DSHARED nothing names
-// std::process, as in the old testbench, and A's draws change with NB and NW.
-// Without it every process seeds itself from +verilator+seed and its name,
-// the driver draws from an object stream and gives back the caller's state,
-// and neither A's nor B's draws change with NB or NW. With +NORESTORE the
-// driver keeps the caller's state as the fork and the nonblocking assignment
-// left it, and A's draws change with NW.
 
 interface rng_if;
   logic clk;
@@ -28,26 +9,24 @@ endinterface
 
 package rng_pkg;
 
-  function automatic int unsigned stream_seed(string name);
-    int unsigned seed;
+  function automatic int unsigned stream_seed(int unsigned seed, string name);
     int unsigned h;
-    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
     h = 32'h811C_9DC5;
     for (int i = 0; i < 4; i++) h = (h ^ seed[8*i+:8]) * 32'h0100_0193;
     foreach (name[i]) h = (h ^ name[i]) * 32'h0100_0193;
     return h;
   endfunction
 
-  function automatic void seed_process(string name);
+  function automatic void seed_process(int unsigned seed, string name);
 `ifndef SHARED
-    std::process::self().srandom(stream_seed(name));
+    std::process::self().srandom(stream_seed(seed, name));
 `endif
   endfunction
 
   class stream;
     rand bit [31:0] value;
-    function new(string name);
-      this.srandom(stream_seed(name));
+    function new(int unsigned seed, string name);
+      this.srandom(stream_seed(seed, name));
     endfunction
     function int unsigned range(int unsigned hi, int unsigned lo);
       void'(this.randomize());
@@ -58,9 +37,11 @@ package rng_pkg;
   class drv;
     virtual rng_if vif;
     stream         rng;
-    function new(virtual rng_if vif);
-      this.vif = vif;
-      this.rng = new("drv");
+    bit            restore;
+    function new(virtual rng_if vif, int unsigned seed, bit restore);
+      this.vif     = vif;
+      this.rng     = new(seed, "drv");
+      this.restore = restore;
     endfunction
     function int delay();
 `ifdef SHARED
@@ -82,24 +63,32 @@ package rng_pkg;
       @(posedge vif.clk);
       vif.sig <= 1'b0;
 `ifndef SHARED
-      if (!$test$plusargs("NORESTORE")) std::process::self().set_randstate(state);
+      if (restore) std::process::self().set_randstate(state);
 `endif
     endtask
   endclass
 
   class mem;
     virtual rng_if vif;
+    int unsigned   seed;
     int            nb;
+    bit            stop;
     int unsigned   first[$];
+    function new(virtual rng_if vif, int unsigned seed, int nb);
+      this.vif  = vif;
+      this.seed = seed;
+      this.nb   = nb;
+    endfunction
     task run();
       fork
         loop("mem ar");
       join_none
     endtask
     task loop(string name);
-      seed_process(name);
+      seed_process(seed, name);
       forever begin
         @(posedge vif.clk);
+        if (stop) break;
         for (int k = 0; k < nb; k++) begin
           int unsigned v;
           v = $urandom_range(99, 0);
@@ -120,29 +109,92 @@ module rng_check;
     forever #5 intf.clk = ~intf.clk;
   end
 
-  int nb;
-  int nw;
-  mem m;
-  drv d;
-  int unsigned a[$];
+  // ==========================================================================
+  // One case
+  // ==========================================================================
+
+  // Process A is a new fork branch in every case, so each case starts as a
+  // separate run of the same seed would. B is stopped by a flag because
+  // disable fork would give every process a generator of its own, even
+  // with -DSHARED.
+  task automatic run_case(input int unsigned seed, input int nb, input int nw, input bit restore,
+                          output string draws_a, output string draws_b);
+    drv          d;
+    mem          m;
+    int unsigned a [$];
+
+    // The old testbench drew from one generator per thread, seeded once
+`ifdef SHARED
+    void'($urandom(seed));
+`endif
+    fork
+      begin
+        seed_process(seed, "test");
+        d = new(intf, seed, restore);
+        m = new(intf, seed, nb);
+        m.run();
+        for (int i = 0; i < 6; i++) begin
+          repeat (3) @(posedge intf.clk);
+          for (int w = 0; w < nw; w++) d.write();
+          a.push_back($urandom_range(999, 0));
+          a.push_back($urandom_range(999, 0));
+        end
+        m.stop = 1'b1;
+      end
+    join
+
+    draws_a = $sformatf("%p", a);
+    draws_b = $sformatf("%p", m.first);
+  endtask
+
+  // ==========================================================================
+  // Comparisons
+  // ==========================================================================
 
   initial begin
-    seed_process("test");
-    if (!$value$plusargs("NB=%d", nb)) nb = 1;
-    if (!$value$plusargs("NW=%d", nw)) nw = 1;
-    d      = new(intf);
-    m      = new();
-    m.vif  = intf;
-    m.nb   = nb;
-    m.run();
-    for (int i = 0; i < 6; i++) begin
-      repeat (3) @(posedge intf.clk);
-      for (int w = 0; w < nw; w++) d.write();
-      a.push_back($urandom_range(999, 0));
-      a.push_back($urandom_range(999, 0));
+    int unsigned seeds   [2] = '{5, 6};
+    string       ref_a   [2];
+    string       ref_b   [2];
+    string       draws_a;
+    string       draws_b;
+    int          errors;
+
+    // Same draws for every NB and NW
+    errors = 0;
+    foreach (seeds[s]) begin
+      for (int nb = 1; nb <= 3; nb += 2) begin
+        for (int nw = 1; nw <= 2; nw++) begin
+          run_case(seeds[s], nb, nw, 1'b1, draws_a, draws_b);
+          $display("seed %0d NB %0d NW %0d  A %s  B %s", seeds[s], nb, nw, draws_a, draws_b);
+          if (nb == 1 && nw == 1) begin
+            ref_a[s] = draws_a;
+            ref_b[s] = draws_b;
+          end else if (draws_a != ref_a[s] || draws_b != ref_b[s]) begin
+            $display("ERROR: seed %0d NB %0d NW %0d draws differ from NB 1 NW 1", seeds[s], nb, nw);
+            errors++;
+          end
+        end
+      end
     end
-    $display("A %p", a);
-    $display("B %p", m.first);
+
+    // Another seed, other streams
+    if (ref_a[0] == ref_a[1] || ref_b[0] == ref_b[1]) begin
+      $display("ERROR: seeds %0d and %0d give the same draws", seeds[0], seeds[1]);
+      errors++;
+    end
+
+    // Without the restore, the driver's forks and nonblocking assignments
+    // take draws from A's stream, so A must change with NW. This shows that
+    // the comparisons above can see a change in A's draws.
+    run_case(seeds[0], 1, 2, 1'b0, draws_a, draws_b);
+    $display("seed %0d NB 1 NW 2 no restore  A %s", seeds[0], draws_a);
+    if (draws_a == ref_a[0]) begin
+      $display("ERROR: A's draws do not change with NW when the driver keeps its state");
+      errors++;
+    end
+
+    if (errors == 0) $display("PASS: rng_check");
+    else $display("FAIL: rng_check (%0d errors)", errors);
     $finish;
   end
 endmodule
