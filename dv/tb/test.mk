@@ -41,6 +41,15 @@ $(TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top: $(TB_DEPS)
 endef
 $(foreach b,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(b))))
 
+# Random stream check
+RNG_DIR     := $(TB_DIR)/rng
+RNG_LOG     := $(RNG_DIR)/rng_check.log
+
+$(RNG_DIR)/rng_check: dv/tb/rng_check.sv dv/tb/test.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style dv/tb/rng_check.sv \
+	  --Mdir $(@D) -o rng_check > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
 # Runs every test of one target from the list and fails if any run fails,
 # except a test listed as top/NAME in the known failures.
 define TB_RUN
@@ -65,8 +74,14 @@ endef
 
 .PHONY: test-top test-top-full perf-top
 
-test-top: $(TB_DIR)/c2/Vtb_top $(TB_DIR)/c4/Vtb_top
+# The stream check is reported first but fails the target only at the end,
+# so that every test still runs.
+test-top: $(RNG_DIR)/rng_check $(TB_DIR)/c2/Vtb_top $(TB_DIR)/c4/Vtb_top
+	@$(RNG_DIR)/rng_check +verilator+seed+1 > $(RNG_LOG) 2>&1; \
+	  if grep -q "^PASS: rng_check" $(RNG_LOG); then echo "PASS: top rng_check"; \
+	  else echo "FAIL: top rng_check (see $(RNG_LOG))"; grep -m 8 "ERROR\|FAIL\|Error" $(RNG_LOG); fi
 	$(call TB_RUN,top)
+	@grep -q "^PASS: rng_check" $(RNG_LOG)
 
 test-top-full: $(TB_DIR)/c16/Vtb_top
 	$(call TB_RUN,full)
