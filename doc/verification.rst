@@ -107,6 +107,7 @@ test-top           profile_swap, random, memstress, axi_stall,          4 cores 
                    axi_err_soak, seed cases random_seed1022,
                    random_seed1084, memstress_seed1009,
                    axi_err_soak_seed1092
+test-top           rng_check (section 13)                               Verilator, no RTL
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
@@ -1651,19 +1652,26 @@ What it does not guarantee:
   sequence fixes, and the branch seeds itself when it starts.
 * The unit testbenches. tb_ctrl, whose memory model and core stub share
   one generator, is unchanged.
-* Another simulator or Verilator version. dv/tb/rng_check.sv is a small
-  check of the behaviour relied on, outside every make target, and should
-  be run again when Verilator changes.
+* Another simulator. On another Verilator version the seeding holds as far
+  as the stream check below shows.
 
-rng_check.sv has a test process A that draws two values per step and makes
-NW driver accesses per step (each with a fork and a nonblocking
-assignment), and a memory loop B that draws NB values per cycle. Built with
--DSHARED, which names no std::process as in the old testbench, the twelve
-draws of A differ between every pair of NB in 1 and 3 and NW in 1 and 2.
-Built without it, the twelve draws of A and the first eight draws of B are
-the same for all four pairs on seeds 5 and 6, and differ between the seeds.
-With +NORESTORE, which leaves out the driver's save and restore, A's draws
-differ between NW 1 and 2.
+make test-top builds and runs dv/tb/rng_check.sv before its tests, under
+tb/rng of the build folder. The check has a test process A that draws two values per step
+and makes NW driver accesses per step (each with a fork and a nonblocking
+assignment), and a memory loop B that draws NB values per cycle. Every case
+starts A as a new process, as a separate run would, and the check runs NB 1
+and 3 with NW 1 and 2 on seeds 5 and 6. It prints PASS: rng_check when the
+twelve draws of A and the first eight draws of B are the same for all four
+pairs of a seed, when they differ between the seeds, and when A's draws
+differ between NW 1 and 2 once the driver leaves out its save and restore.
+The last case shows that the comparison can see a change in A's draws. A
+failing check fails make test-top after every test has run.
+
+Built by hand with -DSHARED, which names no std::process as in the old
+testbench, the check prints FAIL: rng_check, because A's draws change with
+NB and NW for both seeds. make leaves this variant out. It would also fail
+on a Verilator version that gave every process a generator of its own,
+which does not harm the seeding, and it would need a second build.
 
 The same was checked on the 4-core testbench, on copies whose memory model
 defaults were changed from 70 to 55 percent AR ready and from 20 to 35
