@@ -682,14 +682,19 @@ module alc_cov_derm
     end
   end
 
-  covergroup cg_format @(posedge clk_i iff (rst_ni && load_valid_i && load_ready_o));
-    cp_llr_width: coverpoint load_ctx_i.llr_width {
+  // Cover groups
+  // In Verilator 5.052 a clocked group of a module with several instances reads
+  // its module variables, those of its iff condition included, from one
+  // instance only. The groups of this module and of alc_cov_core are therefore
+  // sampled by call from each instance, with their values as arguments.
+  covergroup cg_format with function sample (alc_load_ctx_t ctx);
+    cp_llr_width: coverpoint ctx.llr_width {
       bins width[] = {[4:8]};
     }
-    cp_replicas: coverpoint load_ctx_i.replicas {
+    cp_replicas: coverpoint ctx.replicas {
       bins count[] = {[1:4]};
     }
-    cp_mask_period: coverpoint load_ctx_i.mask.period {
+    cp_mask_period: coverpoint ctx.mask.period {
       bins single       = {1};
       bins power_of_two = {2, 4, 8, 16};
       bins other        = {3, 5, 6, 7, [9:15], [17:31]};
@@ -697,18 +702,27 @@ module alc_cov_derm
     }
   endgroup
 
-  // Sampled on the falling edge for the same reason as the traffic points
-  covergroup cg_unpack @(negedge clk_i iff (rst_ni && unpacked_q));
-    cp_opposite_full: coverpoint opposite_full_q {
+  covergroup cg_unpack with function sample (logic opposite_seen, logic punctured_seen);
+    cp_opposite_full: coverpoint opposite_seen {
       bins seen = {1'b1};
     }
-    cp_punctured_phase: coverpoint punctured_phase_q {
+    cp_punctured_phase: coverpoint punctured_seen {
       bins seen = {1'b1};
     }
   endgroup
 
   cg_format format_cov = new();
   cg_unpack unpack_cov = new();
+
+  // Sampling
+  always @(posedge clk_i) begin
+    if (rst_ni && load_valid_i && load_ready_o) format_cov.sample(load_ctx_i);
+  end
+
+  // Sampled on the falling edge for the same reason as the traffic points
+  always @(negedge clk_i) begin
+    if (rst_ni && unpacked_q) unpack_cov.sample(opposite_full_q, punctured_phase_q);
+  end
 endmodule
 
 // ============================================================================
@@ -804,11 +818,66 @@ module alc_cov_core
   assign half_limit = ALC_HALF_W'({drain_iterations, 1'b0});
   assign stopped    = (drain_status_o == ALC_ST_OK) && (drain_es_mode != ALC_ES_OFF);
 
+  // Cover groups
+  // A FREE half holds no job, so alc_slice never aborts it.
+  covergroup cg_abort with function sample (alc_half_state_e state);
+    cp_half_state: coverpoint state {
+      bins loading  = {ALC_HALF_LOADING};
+      bins ready    = {ALC_HALF_READY};
+      bins decoding = {ALC_HALF_DECODING};
+      bins decoded  = {ALC_HALF_DECODED};
+      bins draining = {ALC_HALF_DRAINING};
+    }
+  endgroup
+
+  covergroup cg_overlap with function sample (logic beside);
+    cp_load_beside_decode: coverpoint beside {
+      bins seen = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_pingpong with function sample (logic every_core);
+    cp_every_core: coverpoint every_core {
+      bins seen = {1'b1};
+    }
+  endgroup
+
+  // The stability rule compares two half-iterations, so its first chance is
+  // the second half-iteration.
+  covergroup cg_stop with function sample (
+      alc_es_mode_e es_mode, logic [ALC_HALF_W-1:0] half_iters, logic [ALC_HALF_W-1:0] limit
+  );
+    cp_crc_first: coverpoint (es_mode == ALC_ES_CRC && half_iters == 6'd1) {
+      bins seen = {1'b1};
+    }
+    cp_crc_last: coverpoint (es_mode == ALC_ES_CRC && limit > 6'd1 && half_iters == limit) {
+      bins seen = {1'b1};
+    }
+    cp_stable_first: coverpoint (es_mode == ALC_ES_STABLE && limit > 6'd2 && half_iters == 6'd2) {
+      bins seen = {1'b1};
+    }
+    cp_stable_last: coverpoint (es_mode == ALC_ES_STABLE && limit > 6'd2 && half_iters == limit) {
+      bins seen = {1'b1};
+    }
+  endgroup
+
+  covergroup cg_unconverged with function sample (
+      alc_status_e status, logic [ALC_HALF_W-1:0] half_iters, logic [ALC_HALF_W-1:0] limit
+  );
+    cp_not_converged: coverpoint (status == ALC_ST_NOT_CONVERGED && half_iters == limit) {
+      bins seen = {1'b1};
+    }
+  endgroup
+
+  // A 64-couple prologue on a 48-couple block runs past the whole circle.
+  covergroup cg_prologue with function sample (alc_dec_ctx_t ctx);
+    cp_wrap_n48: coverpoint (ctx.n_couples == ALC_COUNT_W'(48) && ctx.code.prologue > 7'd48) {
+      bins seen = {1'b1};
+    }
+  endgroup
+
   // A job that alc_derm loaded from streams of zero beats without a read,
-  // drained after its decode with OK or NOT_CONVERGED. Where a build holds
-  // several cores, Verilator 5.052 reads the module variables of a cover
-  // group from the first instance, so this group takes its value as the
-  // argument of an explicit sample call.
+  // drained after its decode with OK or NOT_CONVERGED
   covergroup cg_zero_llr with function sample (alc_reenc_mode_e reenc_mode);
     cp_decoded: coverpoint reenc_mode {
       bins reenc_off   = {ALC_REENC_OFF};
@@ -817,9 +886,24 @@ module alc_cov_core
     }
   endgroup
 
-  cg_zero_llr zero_llr_cov = new();
+  cg_abort       abort_cov       = new();
+  cg_overlap     overlap_cov     = new();
+  cg_pingpong    pingpong_cov    = new();
+  cg_stop        stop_cov        = new();
+  cg_unconverged unconverged_cov = new();
+  cg_prologue    prologue_cov    = new();
+  cg_zero_llr    zero_llr_cov    = new();
 
+  // Sampled by call, as in alc_cov_derm
   always @(posedge clk_i) begin
+    if (rst_ni) begin
+      overlap_cov.sample(load_beside_decode);
+      if (every_core_q) pingpong_cov.sample(every_core_q);
+      if (hi_start_o) prologue_cov.sample(dec_ctx_o);
+      if (drained) unconverged_cov.sample(drain_status_o, drain_half_iters_o, half_limit);
+      if (drained && stopped) stop_cov.sample(drain_es_mode, drain_half_iters_o, half_limit);
+    end
+
     if (rst_ni && drained && alc_cov_pkg::zero_beat_tags.exists(int'(drain_ctx_o.tag))) begin
       alc_cov_pkg::zero_beat_tags.delete(int'(drain_ctx_o.tag));
       if ((drain_status_o == ALC_ST_OK || drain_status_o == ALC_ST_NOT_CONVERGED) &&
@@ -829,70 +913,9 @@ module alc_cov_core
     end
   end
 
-  // A FREE half holds no job, so alc_slice never aborts it.
-  covergroup cg_abort @(negedge clk_i iff (rst_ni && abort_rise_q));
-    cp_half_state: coverpoint abort_state_q {
-      bins loading  = {ALC_HALF_LOADING};
-      bins ready    = {ALC_HALF_READY};
-      bins decoding = {ALC_HALF_DECODING};
-      bins decoded  = {ALC_HALF_DECODED};
-      bins draining = {ALC_HALF_DRAINING};
-    }
-  endgroup
-
-  covergroup cg_overlap @(posedge clk_i iff rst_ni);
-    cp_load_beside_decode: coverpoint load_beside_decode {
-      bins seen = {1'b1};
-    }
-  endgroup
-
-  covergroup cg_pingpong @(posedge clk_i iff (rst_ni && every_core_q));
-    cp_every_core: coverpoint every_core_q {
-      bins seen = {1'b1};
-    }
-  endgroup
-
-  // The stability rule compares two half-iterations, so its first chance is
-  // the second half-iteration.
-  covergroup cg_stop @(posedge clk_i iff (rst_ni && drained && stopped));
-    cp_crc_first: coverpoint (drain_es_mode == ALC_ES_CRC && drain_half_iters_o == 6'd1) {
-      bins seen = {1'b1};
-    }
-    cp_crc_last: coverpoint (drain_es_mode == ALC_ES_CRC && half_limit > 6'd1 &&
-                             drain_half_iters_o == half_limit) {
-      bins seen = {1'b1};
-    }
-    cp_stable_first: coverpoint (drain_es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
-                                 drain_half_iters_o == 6'd2) {
-      bins seen = {1'b1};
-    }
-    cp_stable_last: coverpoint (drain_es_mode == ALC_ES_STABLE && half_limit > 6'd2 &&
-                                drain_half_iters_o == half_limit) {
-      bins seen = {1'b1};
-    }
-  endgroup
-
-  covergroup cg_unconverged @(posedge clk_i iff (rst_ni && drained));
-    cp_not_converged: coverpoint (drain_status_o == ALC_ST_NOT_CONVERGED &&
-                                  drain_half_iters_o == half_limit) {
-      bins seen = {1'b1};
-    }
-  endgroup
-
-  // A 64-couple prologue on a 48-couple block runs past the whole circle.
-  covergroup cg_prologue @(posedge clk_i iff (rst_ni && hi_start_o));
-    cp_wrap_n48: coverpoint (dec_ctx_o.n_couples == ALC_COUNT_W'(48) &&
-                             dec_ctx_o.code.prologue > 7'd48) {
-      bins seen = {1'b1};
-    }
-  endgroup
-
-  cg_abort       abort_cov       = new();
-  cg_overlap     overlap_cov     = new();
-  cg_stop        stop_cov        = new();
-  cg_unconverged unconverged_cov = new();
-  cg_prologue    prologue_cov    = new();
-  cg_pingpong    pingpong_cov    = new();
+  always @(negedge clk_i) begin
+    if (rst_ni && abort_rise_q) abort_cov.sample(abort_state_q);
+  end
 endmodule
 
 // ============================================================================
