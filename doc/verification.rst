@@ -515,22 +515,31 @@ A FREE half holds no job, so alc_slice never aborts it and the abort point
 has no FREE bin. The stability rule compares two half-iterations, so its
 first chance is half-iteration 2.
 
-cp_zero_beat_llr is sampled by an explicit call that passes the re-encoding
-mode. alc_cov_derm marks the tag of a job that it saw loaded with OK from
-streams of zero beats and no read request, and alc_cov_core samples the
-point when it drains that tag. A clocked group does not count these events
-correctly where the module has two or more instances. In the 2-core build
-a trial group of alc_cov_core, sampled on the falling edge while the
-one-cycle flag of such a drain was set, read that flag low and an instance
-number of 0 at all 24 of its samples, while the jobs drained 13 times on
-core 0 and 12 times on core 1, and its mode bins counted 6, 10 and 8
-against 8, 8 and 9. A group sampled by call counted 8, 8 and 9 from its
-argument, but read the same instance number, a module variable, as 0 at
-all 25 samples, so Verilator 5.052 reads the module variables of a cover
-group from the first instance. The clocked groups of alc_cov_core and
-alc_cov_derm, one instance per core, may therefore count other values than
-those of their events in the top-level builds. Which of their hits the unit
-benches, with one instance each, reach on their own has not been checked.
+cp_zero_beat_llr follows a job through two units. alc_cov_derm marks the
+tag of a job that it saw loaded with OK from streams of zero beats and no
+read request, and alc_cov_core samples the point when it drains that tag.
+
+Every cover group of alc_cov_derm and alc_cov_core is sampled by a call from
+a process of its own instance, with the sampled values passed as arguments.
+These groups have one instance per core. In Verilator 5.052 a clocked group
+of a module with several instances does not read the module variables of its
+own instance, those of its iff condition included, and in the 2-core build
+every copy counted the values of core 0. The groups of alc_cov_top,
+alc_cov_traffic and alc_cov_cmpl have one instance in every build and stay
+clocked.
+
+The sampling by call was checked in three ways. In a module of two instances
+built with the flags of the coverage target, clocked groups over a variable
+that differed between the instances counted only the value of the first
+instance, while groups sampled by call counted the samples and values of
+both. In the 2-core build, counters kept per instance beside the sample
+calls matched every bin of the derm and core groups in the abort,
+abort_done, early_stop, pingpong and zero_llr tests, while clocked copies of
+the same groups did not. In the unit builds, which hold one instance, make
+coverage gave the same count in every bin of these groups before and after
+the change. In the top-level runs of make coverage, cp_crc_stop_first is now
+reached 7 times and cp_crc_stop_last not at all, against 0 and 8 when the
+groups were clocked. cp_crc_stop_last is hit only by core crc.
 
 The points sampled on the alc_top ports decode the traffic as software and
 memory see it. A descriptor is read from its beat of words 0 to 3 on AXI ID
@@ -568,7 +577,7 @@ They are limited to recovery arms of state registers that only ever take
 enumerated values.
 
 The results of make coverage on the merged data, on the RTL of commit
-0fd272b with zero_llr in the list, are given below.
+4834baf with the derm and core groups sampled by call, are given below.
 
 =============================  =====================
 Measure                        Result

@@ -196,7 +196,6 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
-| cover groups of several instances | Verilator 5.052 reads the module variables of a cover group from the first instance of its module, so in the builds of two or more cores the clocked groups of alc_cov_core and alc_cov_derm may count values of core 0 at the events of other cores (doc/verification.rst section 5). cp_zero_beat_llr is sampled by call with its value as the argument, and the other points have not been reworked |
 | stimulus tied to RTL timing | the testbench processes share one random sequence in Verilator, so a change that moves RTL timing alone can change the jobs and profiles that a fixed-seed top-level test draws |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
