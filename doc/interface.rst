@@ -950,7 +950,8 @@ CWERR therefore delays ABORT_DONE. So does DISPATCH_HOLD, because the
 ring's passed descriptors are validated and recorded in ring order behind the
 jobs that wait for dispatch. A job of the aborting ring is never dispatched
 after the abort. Of the two waiting jobs, the one validated first completes
-with ABORTED as soon as its ring aborts, also under the hold. A newer waiting job
+with ABORTED without waiting for DISPATCH_HOLD to clear, so the abort of its
+ring can finish under the hold. A newer waiting job
 of the aborting ring behind an older one of another ring, and descriptors
 still in validation behind two waiting jobs of other rings, complete only
 after DISPATCH_HOLD is cleared and a core has taken the jobs ahead of them.
