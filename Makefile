@@ -71,6 +71,7 @@ $(ELAB_RUNS): elab-%:
 # Tests: every area's self-checking tests, known failures listed apart
 # ----------------------------------------------------------------------------
 
+include dv/seed_cases.mk
 -include $(wildcard dv/*/test.mk)
 -include dv/py/accuracy.mk
 

@@ -654,21 +654,11 @@ package core_tb_pkg;
 
     virtual task automatic loader();
       forever begin
-        core_job     job;
-        int unsigned tag;
-        do begin
-          @(posedge vif.clk_i);
-        end while (!vif.load_valid);
-        tag = vif.load_ctx.tag;
-        @(negedge vif.clk_i);
-        vif.load_ready <= 1'b1;
-        @(negedge vif.clk_i);
-        vif.load_ready <= 1'b0;
-        if (!by_tag.exists(tag)) begin
-          fail($sformatf("load context with unknown tag %0d", tag));
+        core_job job;
+        take_load(job);
+        if (job == null) begin
           continue;
         end
-        job = by_tag[tag];
         if (job.abort_plan == ALC_HALF_LOADING) begin
           load_aborted(job);
           continue;
@@ -677,23 +667,51 @@ package core_tb_pkg;
           while (rng.chance(gap_percent)) begin
             @(negedge vif.clk_i);
           end
-          vif.load_we <= 1'b1;
-          vif.load_addr <= ALC_INDEX_W'(k);
-          vif.load_sys <= {
-            6'(job.chan_at(k, 3)),
-            6'(job.chan_at(k, 2)),
-            6'(job.chan_at(k, 1)),
-            6'(job.chan_at(k, 0))
-          };
-          vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
-          @(negedge vif.clk_i);
-          vif.load_we <= 1'b0;
+          load_couple(job, k);
         end
-        vif.load_done   <= 1'b1;
-        vif.load_status <= job.load_status;
-        @(negedge vif.clk_i);
-        vif.load_done <= 1'b0;
+        end_load(job.load_status);
       end
+    endtask
+
+    // load context handshake, null for an unknown tag
+    task automatic take_load(output core_job job);
+      int unsigned tag;
+      do begin
+        @(posedge vif.clk_i);
+      end while (!vif.load_valid);
+      tag = vif.load_ctx.tag;
+      @(negedge vif.clk_i);
+      vif.load_ready <= 1'b1;
+      @(negedge vif.clk_i);
+      vif.load_ready <= 1'b0;
+      job = null;
+      if (!by_tag.exists(tag)) begin
+        fail($sformatf("load context with unknown tag %0d", tag));
+      end else begin
+        job = by_tag[tag];
+      end
+    endtask
+
+    // one couple written in one cycle
+    task automatic load_couple(core_job job, int k);
+      vif.load_we <= 1'b1;
+      vif.load_addr <= ALC_INDEX_W'(k);
+      vif.load_sys <= {
+        6'(job.chan_at(k, 3)),
+        6'(job.chan_at(k, 2)),
+        6'(job.chan_at(k, 1)),
+        6'(job.chan_at(k, 0))
+      };
+      vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
+      @(negedge vif.clk_i);
+      vif.load_we <= 1'b0;
+    endtask
+
+    task automatic end_load(alc_status_e status);
+      vif.load_done   <= 1'b1;
+      vif.load_status <= status;
+      @(negedge vif.clk_i);
+      vif.load_done <= 1'b0;
     endtask
 
     // derm stops a load on an abort and reports ABORTED
@@ -716,10 +734,7 @@ package core_tb_pkg;
         raise_abort(half, job);
       end
       @(negedge vif.clk_i);
-      vif.load_done   <= 1'b1;
-      vif.load_status <= ALC_ST_ABORTED;
-      @(negedge vif.clk_i);
-      vif.load_done <= 1'b0;
+      end_load(ALC_ST_ABORTED);
     endtask
 
     function int find_half(core_job job);
@@ -1342,24 +1357,14 @@ package core_tb_pkg;
     // load_pace cycles per couple, and a stop at the abort of the half
     virtual task automatic loader();
       forever begin
-        core_job     job;
-        int unsigned tag;
-        int          half;
-        bit          stopped;
-        do begin
-          @(posedge vif.clk_i);
-        end while (!vif.load_valid);
-        tag = vif.load_ctx.tag;
-        @(negedge vif.clk_i);
-        vif.load_ready <= 1'b1;
-        @(negedge vif.clk_i);
-        vif.load_ready <= 1'b0;
-        if (!by_tag.exists(tag)) begin
-          fail($sformatf("load context with unknown tag %0d", tag));
+        core_job job;
+        int      half;
+        bit      stopped;
+        take_load(job);
+        if (job == null) begin
           continue;
         end
-        job  = by_tag[tag];
-        half = half_of.exists(tag) ? half_of[tag] : -1;
+        half = half_of.exists(job.id) ? half_of[job.id] : -1;
         if (half < 0) begin
           fail($sformatf("%s: loaded before its half was seen", job.name));
         end
@@ -1375,22 +1380,9 @@ package core_tb_pkg;
             stopped = 1'b1;
             break;
           end
-          vif.load_we <= 1'b1;
-          vif.load_addr <= ALC_INDEX_W'(k);
-          vif.load_sys <= {
-            6'(job.chan_at(k, 3)),
-            6'(job.chan_at(k, 2)),
-            6'(job.chan_at(k, 1)),
-            6'(job.chan_at(k, 0))
-          };
-          vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
-          @(negedge vif.clk_i);
-          vif.load_we <= 1'b0;
+          load_couple(job, k);
         end
-        vif.load_done   <= 1'b1;
-        vif.load_status <= stopped ? ALC_ST_ABORTED : job.load_status;
-        @(negedge vif.clk_i);
-        vif.load_done <= 1'b0;
+        end_load(stopped ? ALC_ST_ABORTED : job.load_status);
       end
     endtask
   endclass

@@ -59,16 +59,5 @@ test-core: build-core
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
 	  fi; \
 	done; \
-	for case in $(CORE_SEED_CASES); do \
-	  IFS=: read -r name build test seed <<< "$$case"; log=$$out/$$name.log; \
-	  if $$out/$$build/tb_core +test=$$test +seed=$$seed > $$log 2>&1 && grep -q '^PASS' $$log; then \
-	    echo "PASS core $$name"; \
-	    if grep -qx "core/$$name" dv/known_failures.txt; then \
-	      echo "note: core $$name passes but is listed in dv/known_failures.txt"; fi; \
-	  elif grep -qx "core/$$name" dv/known_failures.txt; then \
-	    echo "known failure: core $$name (see $$log)"; grep -m 1 'Error\|FAIL' $$log || true; \
-	  else \
-	    tail -n 20 $$log; echo "FAIL core $$name"; fail=1; \
-	  fi; \
-	done; \
+	$(call seed_cases,core,$$out,$(CORE_SEED_CASES),build test seed,$$out/$$build/tb_core +test=$$test +seed=$$seed); \
 	exit $$fail

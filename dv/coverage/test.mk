@@ -11,7 +11,7 @@ COV_TB_DIR  := $(or $(BUILD),build)/tb
 
 # Unit builds of the sources of the dv/ctrl, dv/dma, dv/core and dv/slice
 # test builds, with the coverage counters on
-$(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*) $(COV_SV)
+$(COV_DIR)/ctrl/Vtb_ctrl: $(wildcard rtl/*.sv rtl/*.svh dv/ctrl/*) dv/tb/tb_axil_if.sv $(COV_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
 	  -CFLAGS -O1 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(@D) -o Vtb_ctrl \

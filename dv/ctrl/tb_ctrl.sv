@@ -49,7 +49,7 @@ module tb_ctrl;
   // Design
   // ==========================================================================
 
-  tb_ctrl_axil_if axil (.clk_i(clk));
+  tb_axil_if axil (.clk_i(clk));
   logic                                 irq;
 
   alc_ring_cfg_t  [ALC_NUM_RINGS-1:0]   ring_cfg;

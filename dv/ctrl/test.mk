@@ -12,7 +12,7 @@ CTRL_TESTS = regs ring0 reject addrend profswap cfull cwerr descerr abort abortd
 CTRL_RTL   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
   rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv rtl/alc_jobq_fetch.sv \
   rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv
-CTRL_TB    = dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
+CTRL_TB    = dv/tb/tb_axil_if.sv dv/ctrl/tb_ctrl_axil_pkg.sv dv/ctrl/tb_ctrl_mem.sv \
   dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv
 
 .PHONY: build-ctrl test-ctrl
@@ -31,15 +31,5 @@ test-ctrl: build-ctrl
 	  grep -E "^(PASS|FAIL)" $(CTRL_OUT)/$$t.log || { echo "FAIL $$t: no verdict"; \
 	    tail -n 20 $(CTRL_OUT)/$$t.log; fail=1; }; \
 	done; \
-	for case in $(CTRL_SEED_CASES); do \
-	  IFS=: read -r name t seed <<< "$$case"; log=$(CTRL_OUT)/$$name.log; \
-	  if $(CTRL_OUT)/Vtb_ctrl +TEST=$$t +verilator+seed+$$seed >$$log 2>&1 && grep -q "^PASS" $$log; then \
-	    echo "PASS $$name"; \
-	    if grep -qx "ctrl/$$name" dv/known_failures.txt; then \
-	      echo "note: ctrl $$name passes but is listed in dv/known_failures.txt"; fi; \
-	  elif grep -qx "ctrl/$$name" dv/known_failures.txt; then \
-	    echo "known failure: ctrl $$name (see $$log)"; grep -m 1 "ERROR\|FAIL" $$log || true; \
-	  else \
-	    tail -n 20 $$log; echo "FAIL $$name"; fail=1; \
-	  fi; \
-	done; exit $$fail
+	$(call seed_cases,ctrl,$(CTRL_OUT),$(CTRL_SEED_CASES),test seed,$(CTRL_OUT)/Vtb_ctrl +TEST=$$test +verilator+seed+$$seed); \
+	exit $$fail

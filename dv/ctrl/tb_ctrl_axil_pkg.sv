@@ -1,39 +1,17 @@
 // ============================================================================
-// tb_ctrl_axil_if.sv : AXI4-Lite signals and register driver
+// tb_ctrl_axil_pkg.sv : AXI4-Lite register driver
 // ============================================================================
-
-interface tb_ctrl_axil_if (
-  input logic clk_i
-);
-  logic        awvalid;
-  logic        awready;
-  logic [15:0] awaddr;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [3:0]  wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [1:0]  bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [15:0] araddr;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [1:0]  rresp;
-endinterface
 
 package tb_ctrl_axil_pkg;
 
   // Every signal is driven and sampled at the falling edge, so a handshake
   // seen there completes at the next rising edge.
   class axil_drv_c;
-    virtual tb_ctrl_axil_if vif;
-    int unsigned            errors;
-    string                  name;
+    virtual tb_axil_if vif;
+    int unsigned       errors;
+    string             name;
 
-    function new(virtual tb_ctrl_axil_if bus);
+    function new(virtual tb_axil_if bus);
       vif = bus;
     endfunction
 
