@@ -65,7 +65,7 @@ The findings of the first review are listed below.
      - Validation accepted non-bijective permutations (N = 750 with the N = 752 parameters reaches 598 addresses).
      - serious
      - ARP bijection check at validation, by a sequential binary gcd and the residues mod 4.
-     - test-model, test-ctrl reject and test-top reject: N = 750 with the N = 752 parameters
+     - test-model and test-ctrl reject: N = 750 with the N = 752 parameters. test-top reject: N = 200 with the N = 752 parameters
    * - DR-9
      - The two-core 512-couple layout exceeded about 60,000 cells with small arrays in flops.
      - serious
@@ -99,8 +99,8 @@ The second review's cases are listed below.
    * - R2-1
      - Sixteen cores draining together each took a shared write-staging slot for re-encoded data and then needed a second for decisions. All eight slots were held by partial bursts and no burst could complete.
      - serious
-     - A writer asks for the bus only with a complete burst in its own buffer and sends it without gaps, so no shared resource is held while data is awaited.
-     - make perf-top (16 cores draining mother-rate output together), test-dma late_write, and the bounded alc_dma write proof of make formal
+     - A writer asks for the bus only with a complete burst in its own buffer. alc_dma parks one accepted request per client and issues its AW only when the first beat is offered, so a parked request holds no write slot and no shared resource is held while data is awaited. A gap inside a burst only delays that burst and the W channel behind it.
+     - make perf-top (16 cores draining mother-rate output together), test-dma late_write and write_gap, and the bounded alc_dma write proof of make formal, in which write clients may leave gaps of any length inside a burst (section 10 of the test plan)
    * - R2-2
      - A profile was disabled and rewritten during the gcd step of a validation that had not yet taken its reference, and the job used the new tables.
      - serious
