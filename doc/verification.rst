@@ -69,15 +69,17 @@ Verilator program (dv/model/alc_regs_tb.sv) writes the register and ring
 offsets, the descriptor and record field positions and sizes, the status
 codes and the mode and stream values that rtl/alc_pkg.sv gives. A C program
 (dv/model/alc_regs_test.c) compiled with sw/alc_regs.h writes the same 161
-values from the header, and any difference fails the target. The fields inside registers (CONFIG, IRQ,
-ring CTRL and STATUS, profile CODE and the like) are decoded in alc_csr and
-are not in the package, so they are not compared.
+values from the header, and any difference fails the target. The fields
+inside registers (CONFIG, IRQ, ring CTRL and STATUS, profile CODE and the
+like) are decoded in alc_csr and are not in the package, so they are not
+compared.
 
 =================  ===================================================  ==========================
 Target             Tests                                                Build
 =================  ===================================================  ==========================
 test-model         alc_model_test, float_check.py, alc_dpi_tb,          C model, Python, Verilator
                    sw/alc_regs.h against rtl/alc_pkg.sv
+test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-siso          tb_siso, tb_acs_spread                               Verilator
 test-core          tb_perm seeds 1 and 2, tb_core small, reset, crc,    MAX_COUPLES 512 and 2048
                    abort, abort_window, abort_window_crc, large,
@@ -87,10 +89,8 @@ test-dma           tb_dma random (three seeds), throughput, stall,      5 and 17
                    hold, late_write, write_gap
 test-ctrl          regs, ring0, reject, addrend, profswap, cfull,       Verilator
                    cwerr, descerr, abort, abortdone, prio, midreset,
-                   stale,
-                   seed case prio_seed1079
+                   stale, seed case prio_seed1079
 test-slice         tb_derm, tb_encout                                   Verilator
-test-ram           alc_ram_tb behavioural and macro builds              Verilator
 test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores with 1,024
                    cwerr, desc_err, abort, watchdog, watchdog_pause,    couples
                    abort_done, early_stop, regs_map, regs_axil,
@@ -101,7 +101,8 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    dispatch_wait, addr_stream_end, axi_desc_err,
                    axi_llr_err, axi_wr_err, axi_cwerr_wrap,
                    axi_rings_large, axi_desc_drop, axi_cring_hold,
-                   axi_abort_slow, axi_exokay, zero_llr
+                   axi_abort_slow, axi_exokay, zero_llr,
+                   abort_hold_order, profile_refs_wait
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, seed cases random_seed1022,
@@ -170,7 +171,7 @@ Descriptor read error halts the ring      desc_err, ctrl descerr
 Error on each descriptor beat, at the     axi_desc_err
 ring wrap, later descriptors dropped or
 fetched again
-Descriptor data dropped after disable     axi_desc_drop
+Descriptor data dropped after disable     axi_desc_drop, ctrl stale
 or abort, an error on it ignored, base
 and size refused while reads are
 outstanding
@@ -206,7 +207,9 @@ beats ahead of AW
 FIFO and arbiter                          formal fifo and rr_arb, every test
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
-Throughput and latency targets            perf_tput, perf_latency
+Throughput and latency targets            perf_tput, perf_latency,
+                                          perf_latency_r45, perf_latency_r67,
+                                          perf_latency_w64
 One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
@@ -1207,7 +1210,8 @@ rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2    
 =======  ================  ===============  =====================================  ======  ================
 
 The rings task needs 875 s of solver time, so it runs outside CI with a
-limit of 5,400 s.
+limit of 5,400 s. make formal also runs bound_cover, the cover task of the
+bound build, whose time is not listed.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
 formal figures are from the jobq tasks run side by side, beside make
@@ -1421,8 +1425,8 @@ tb_core, 512 couples     small, crc, abort, reset                          +seed
 tb_core, 2,048 couples   large, crc, cycles                                +seed=N
 tb_dma                   random, 5 and 17 clients                          +SEED=N
 tb_ctrl                  regs, ring0, reject, addrend, profswap, cfull,    +verilator+seed+N
-                         cwerr, descerr, abort, abortdone, prio, midreset,
-                         stale
+                         cwerr, descerr, abort, abortdone, prio,
+                         midreset, stale
 tb_derm, tb_encout       every case                                        +seed=N
 =======================  ================================================  =================
 
@@ -1474,7 +1478,8 @@ The four top-level cases were found while every top-level process drew from
 one shared generator. Since the streams of section 13 they keep their seeds
 but draw other jobs, so they no longer replay the stimulus that failed.
 The unit cases are in CORE_SEED_CASES of dv/core/test.mk and
-CTRL_SEED_CASES of dv/ctrl/test.mk. The cases are listed below.
+CTRL_SEED_CASES of dv/ctrl/test.mk, and both targets run them through the
+seed_cases function of dv/seed_cases.mk. The cases are listed below.
 
 =====================  ===========  ==============================================
 Case                   Target       Result on the RTL of commit 06ca802
@@ -1541,18 +1546,18 @@ The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
 with the scoreboard before its correction, and its four top-level failures
 are the four top-level seed cases. Both results are given below.
 
-=============================  =========  ============================================
-Sweep                          Time       Result
-=============================  =========  ============================================
-seeds 1001 to 1100, first      2,032 s    regress: 2900 runs, 2893 passed, 7 failed
-seeds 1001 to 1100, second     1,238 s    regress: 2900 runs, 2897 passed, 3 failed
-                                          (abort_seed1062, abort_seed1063 and
-                                          prio_seed1079)
-seeds 1001 to 1100, RTL of     1,145 s    regress: 2900 runs, 2886 passed, 14 failed
-commit 7a8655f                            (all ctrl profswap, see below)
-seeds 1001 to 1100, RTL of     1,911 s    regress: 2900 runs, 2900 passed, 0 failed
+==============================  =========  ============================================
+Sweep                           Time       Result
+==============================  =========  ============================================
+seeds 1001 to 1100, first       2,032 s    regress: 2900 runs, 2893 passed, 7 failed
+seeds 1001 to 1100, second      1,238 s    regress: 2900 runs, 2897 passed, 3 failed
+                                           (abort_seed1062, abort_seed1063 and
+                                           prio_seed1079)
+seeds 1001 to 1100, RTL of      1,145 s    regress: 2900 runs, 2886 passed, 14 failed
+commit 7a8655f                             (all ctrl profswap, see below)
+seeds 1001 to 1100, RTL of      1,911 s    regress: 2900 runs, 2900 passed, 0 failed
 commit 0054a79, REGRESS_JOBS=2
-=============================  =========  ============================================
+==============================  =========  ============================================
 
 The first two sweeps ran on the RTL of commit 06ca802. The third ran with
 make regress REGRESS_JOBS=3 on the RTL of commit 7a8655f, which holds the
