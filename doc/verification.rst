@@ -1364,18 +1364,18 @@ and is given here for reference.
 ==========================  =================  ==================  ======
 Figure                      make timing-slice  make timing-layout  Target
 ==========================  =================  ==================  ======
-worst setup slack, WC       +223.7 ps          +111.1 ps           0
+worst setup slack, WC       +348.3 ps          +226.2 ps           0
 same, as synthesized        -938.0 ps          -938.0 ps           none
 setup, paths to outputs     +576.8 ps          +806.6 ps           0
-setup, paths from inputs    +531.9 ps          +823.9 ps           0
+setup, paths from inputs    +494.1 ps          +850.8 ps           0
 worst hold slack, BC        -12.3 ps           -12.3 ps            0
-failing hold endpoints, BC  411 of 11,357      1,480 of 28,381     none
+failing hold endpoints, BC  372 of 11,427      1,614 of 28,434     none
 worst hold slack, WC        +11.1 ps           +37.3 ps            0
 ==========================  =================  ==================  ======
 
-The worst setup path of both builds runs from dec_ptr_o of alc_core_ctrl
-into the address registers of alc_perm, through 31 cells in the slice and
-36 in the layout build.
+The worst setup path of both builds runs inside alc_siso, from its window
+register b1_win_q into the a-priori register apr_q of the backward
+recursion, through 29 cells.
 
 Every failing hold endpoint is an input pin of a fakeram or fakeregfile
 macro. The worst is x_row_q of alc_derm, which drives waddr_in of the
@@ -1385,7 +1385,7 @@ uncertainty is more than the 47.7 ps clock-to-output of the flop at BC.
 These are real paths, not a constraint matter, and the hold repair of the
 layout flow buffers them. At BC the flop endpoints hold with at least
 +20.0 ps (slice) and +20.8 ps (layout build), and the output ports with
-+19.9 ps and +19.6 ps. The worst WC hold of the slice is an input port
++19.6 ps and +22.8 ps. The worst WC hold of the slice is an input port
 (wdog_limit_i) straight into a flop, because the 40 ps minimum input delay
 does not scale with the corner while the hold time of the flop does.
 
