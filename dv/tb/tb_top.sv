@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_top.sv : alc_top testbench with bound core monitors
+// tb_top.sv : alc_top testbench with bound core and read monitors
 // ============================================================================
 
 `include "alc_assert.svh"
@@ -130,6 +130,29 @@ module tb_top
     .dec_bits_i  (mon_dec_bits_o),
     .half_iter_i (mon_half_iter_o),
     .tag_i       (mon_tag_o)
+  );
+
+  // The slot table is read only to check the count formed at the ports.
+  bind alc_dma tb_read_hold_mon #(
+    .NUM_CLIENTS (NUM_CLIENTS),
+    .MAX_READS   (MAX_READS),
+    .CLIENT_SLOTS(CLIENT_SLOTS)
+  ) u_tb_read_hold_mon (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rd_req_valid_i(rd_req_valid_i),
+    .rd_req_ready_i(rd_req_ready_o),
+    .rd_valid_i    (rd_valid_o),
+    .rd_ready_i    (rd_ready_i),
+    .rd_beat_i     (rd_beat_o),
+    .arvalid_i     (m_axi_arvalid_o),
+    .arready_i     (m_axi_arready_i),
+    .arid_i        (m_axi_arid_o),
+    .rvalid_i      (m_axi_rvalid_i),
+    .rready_i      (m_axi_rready_o),
+    .rid_i         (m_axi_rid_i),
+    .rlast_i       (m_axi_rlast_i),
+    .slot_busy_i   (u_rd.slot_busy_q)
   );
 
   // ==========================================================================

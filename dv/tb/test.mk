@@ -8,8 +8,8 @@ TB_LIST     := dv/tb/tests.list
 TB_RTL      := $(if $(wildcard rtl/alc.f),-f rtl/alc.f,\
                rtl/alc_pkg.sv $(filter-out rtl/alc_pkg.sv,$(wildcard rtl/*.sv)))
 TB_SV       := dv/model/alc_dpi_pkg.sv dv/tb/tb_clk_if.sv dv/tb/tb_axil_if.sv \
-               dv/tb/tb_axi_if.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv dv/tb/tb_top.sv \
-               dv/coverage/alc_cov.sv
+               dv/tb/tb_axi_if.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv \
+               dv/tb/tb_read_hold_mon.sv dv/tb/tb_top.sv dv/coverage/alc_cov.sv
 TB_C        := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c
 TB_DEPS     := $(TB_SV) $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h rtl/*.sv rtl/*.svh rtl/*.f) \
                dv/tb/test.mk
@@ -60,7 +60,7 @@ define TB_RUN
 	  log=$(TB_DIR)/$$build/$$name.log; rm -f $(TB_DIR)/$$build/$$name.dat; \
 	  $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 +verilator+coverage+file+$(TB_DIR)/$$build/$$name.dat \
-	    > $$log 2>&1; rc=$$?; \
+	    $(TB_PLUSARGS) > $$log 2>&1; rc=$$?; \
 	  grep -h "PERF" $$log || true; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
 	    if grep -qx "top/$$name" dv/known_failures.txt; then \
@@ -73,6 +73,10 @@ define TB_RUN
 endef
 
 .PHONY: test-top test-top-full perf-top
+
+# Extra plusargs for every run of a target, for example +READ_HOLD for the
+# read hold summary of tb_read_hold_mon
+TB_PLUSARGS ?=
 
 # The stream check is reported first but fails the target only at the end,
 # so that every test still runs.
