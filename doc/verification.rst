@@ -121,6 +121,58 @@ coverage           data of the top-level runs, ctrl, dma, core and      Verilato
 accuracy           Monte Carlo study against floating point             Python over the C model
 =================  ===================================================  ==========================
 
+2.1 Read clients holding data back
+----------------------------------
+
+A read client holds data back in a cycle when alc_dma offers it a beat
+(rd_valid_o high) and the client leaves it untaken (rd_ready_i low).
+tb_read_hold_mon is bound to alc_dma in every top-level build and counts
+these cycles only in a run given +READ_HOLD, so the other runs and their
+logs are unchanged. make perf-top and make test-top-full pass the plusarg
+through TB_PLUSARGS, and each run then ends with one line that starts with
+PERF read hold.
+
+The monitor works from the ports of alc_dma. A burst is counted at its
+client from the accepted request to the taken last beat, and it holds its
+reorder slot until that last beat is offered. An AXI read is counted from
+its AR to its last R beat under its ID, which is the client index. The slot
+count formed at the ports is compared in every cycle with the slot table of
+alc_dma_rd (slot_busy_q), and a difference is reported as an error. Per
+cycle the monitor records the number of holding clients, the slots and
+reads that belong to them, and whether every slot is busy while a client
+that does not hold has a request refused.
+
+The four 16-core tests gave the figures below with +READ_HOLD, on the seeds
+and limits of dv/tb/tests.list (make perf-top TB_PLUSARGS=+READ_HOLD and
+make test-top-full TB_PLUSARGS=+READ_HOLD). The cycles run from the release
+of reset to the end of the test.
+
+===============  ========  ===========  ===============================  ===========  ========
+Test             Cycles    Most         Cycles with 0, 1, 2, ...         Slots and    Longest
+                           holding      clients holding                  reads held   hold
+===============  ========  ===========  ===============================  ===========  ========
+perf_tput        61,876    3            50,092, 9,919, 1,863, 2          8 and 7      3
+perf_tput_rep2   67,383    3            44,774, 18,963, 3,640, 6         8 and 7      3
+perf_tput_rep4   104,628   3            61,450, 36,407, 6,756, 15        8 and 7      3
+full             44,849    5            39,034, 2,450, 2,408, 803,       18 and 10    15
+                                        142, 12
+===============  ========  ===========  ===============================  ===========  ========
+
+Slots and reads are the most that the holding clients held in one cycle, of
+32 slots and 16 reads. The longest hold is the most cycles that one client
+left one beat untaken. In every run all 16 alc_derm clients held data back
+at some time, alc_jobq never did, and no holding client had more than four
+bursts in flight. The holding clients never held every slot or every read,
+and the 32 slots were never all busy, so no request was refused for want of
+a slot. The throughput runs never left the other clients fewer than 16
+slots. In full, five clients held 18 slots in two single cycles, which left
+the others 14. The slot check found no difference in any of the four runs.
+
+The monitor sees the hold at the client ports in the cycle it happens. The
+fetch arbiter of alc_dma_rd sees rd_ready_o one cycle later, which the
+monitor does not model. Which slot a burst takes is not observed, only how
+many slots each client holds.
+
 3. Features and tests
 =====================
 
@@ -210,6 +262,9 @@ Throughput and latency targets            perf_tput, perf_latency
 One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
+Read clients holding data back at once    perf_tput, perf_tput_rep2,
+in the 16-core build (counted only)       perf_tput_rep4, full with +READ_HOLD
+                                          (section 2.1)
 Late first write beat delays only itself  tb_dma late_write
 Gaps inside a write burst lose no data    tb_dma write_gap, tb_dma random,
                                           formal dma_wr

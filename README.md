@@ -68,7 +68,7 @@ make lint test elab formal coverage mutants
 | `make formal` | SymbiYosys proofs at small sizes, each property replayed as SVA in Verilator |
 | `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover groups |
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
-| `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`) |
+| `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`). `TB_PLUSARGS=+READ_HOLD` adds a count of the read clients that hold data back |
 | `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI |
 | `make formal-deep` | the exactly-once proof of alc_jobq with two rings and the cover that fills its completion ring, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
@@ -187,9 +187,9 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. On the write proof with gaps allowed, k-induction fails without further invariants, and abc pdr, stopped after 1,200 s, had proved 28 of its 42 assertions, but none of the match, order, last-beat, granted and room checks (sby in prove mode outside the make targets, doc/verification.rst section 10) |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
-| read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. How many alc_derm clients of the 16-core build hold data back at once has not been measured |
+| read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. The 16-core build stays well short of that in its top-level runs. At most three alc_derm clients held data back at once in perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 7 reads, and at most five in full, for 12 of its 44,849 cycles, holding at most 18 slots and 10 reads. The holding clients never held every slot or every read, the 32 slots were never all busy and alc_jobq never held data back (`make perf-top TB_PLUSARGS=+READ_HOLD`, `make test-top-full TB_PLUSARGS=+READ_HOLD`, doc/verification.rst section 2.1). Nothing in the design keeps other job mixes from reaching eight |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
-| four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s |
+| four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s. Clients that hold data back did not limit the reads in that run, because they never left the others fewer than 16 slots (`make perf-top TB_PLUSARGS=+READ_HOLD`) |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
