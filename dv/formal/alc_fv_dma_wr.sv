@@ -434,6 +434,295 @@ module alc_fv_dma_wr
   end
 
   // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // These checks tie the shadow counters and queues above to the state of
+  // alc_dma_wr, so that the induction step starts only from states that the
+  // bursts in flight explain. The FIFOs, the parked requests and the move
+  // registers are reached by hierarchical names. Both FIFOs of alc_dma_wr
+  // hold two entries.
+  localparam int unsigned FifoDepth = 2;
+  localparam int unsigned ListDepth = FifoDepth + 1;
+
+  typedef struct packed {
+    logic [ALC_ID_W-1:0]  id;
+    logic [AddrWidth-1:0] addr;
+    logic [ALC_LEN_W-1:0] len;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [ALC_LEN_W-1:0] len;
+  } parked_t;
+
+  aw_entry_t    [FifoDepth-1:0] aw_entry;
+  alc_wr_beat_t [FifoDepth-1:0] w_entry;
+  logic         [          1:0] aw_queued;
+  logic         [          1:0] w_queued;
+  logic                         aw_fifo_ok;
+  logic                         w_fifo_ok;
+
+  // FIFO entries from the head
+  for (genvar j = 0; j < FifoDepth; j++) begin : g_fifo_entry
+    assign aw_entry[j] = aw_entry_t'(u_dut.u_aw_fifo.mem_q[u_dut.u_aw_fifo.rd_ptr_q ^ 1'(j)]);
+    assign w_entry[j]  = alc_wr_beat_t'(u_dut.u_w_fifo.mem_q[u_dut.u_w_fifo.rd_ptr_q ^ 1'(j)]);
+  end
+
+  assign aw_queued  = u_dut.u_aw_fifo.count_q;
+  assign w_queued   = u_dut.u_w_fifo.count_q;
+  assign aw_fifo_ok = (aw_queued <= 2'(FifoDepth)) &&
+                      (u_dut.u_aw_fifo.wr_ptr_q == (u_dut.u_aw_fifo.rd_ptr_q ^ aw_queued[0]));
+  assign w_fifo_ok  = (w_queued <= 2'(FifoDepth)) &&
+                      (u_dut.u_w_fifo.wr_ptr_q == (u_dut.u_w_fifo.rd_ptr_q ^ w_queued[0]));
+
+  // Per client, cl_b_q <= cl_aw_q <= started and cl_b_q <= cl_w_q <= cl_rd_q
+  // <= started, where started counts the bursts whose AW was queued. The
+  // parked request is the burst after them.
+  logic  [NUM_CLIENTS-1:0] moving;
+  qptr_t [NUM_CLIENTS-1:0] started;
+  logic                    clients_ok;
+  logic                    move_ok;
+
+  always_comb begin
+    clients_ok = 1'b1;
+    move_ok    = !u_dut.move_busy_q || (int'(u_dut.move_client_q) < NUM_CLIENTS);
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      qptr_t                 open;
+      logic [QueueWidth-1:0] parked;
+      logic [QueueWidth-1:0] head;
+      moving[c]  = u_dut.move_busy_q && (u_dut.move_client_q == ClientWidth'(c));
+      started[c] = cl_rd_q[c] + qptr_t'(moving[c]);
+      open       = qptr_t'(started[c] - cl_b_q[c]);
+      parked     = started[c][QueueWidth-1:0];
+      head       = cl_rd_q[c][QueueWidth-1:0];
+
+      if ((open > qptr_t'(MAX_WRITES)) || (qptr_t'(cl_aw_q[c] - cl_b_q[c]) > open) ||
+          (qptr_t'(cl_rd_q[c] - cl_b_q[c]) > open) ||
+          (qptr_t'(cl_w_q[c] - cl_b_q[c]) > qptr_t'(cl_rd_q[c] - cl_b_q[c])) ||
+          (qptr_t'(cl_wr_q[c] - started[c]) != qptr_t'(u_dut.pending_q[c]))) begin
+        clients_ok = 1'b0;
+      end
+      if (u_dut.pending_q[c] && (parked_t'(u_dut.pending_req_q[c]) !=
+                                 {cl_addr_q[c][parked], cl_len_q[c][parked]})) begin
+        clients_ok = 1'b0;
+      end
+
+      if (moving[c]) begin
+        if ((u_dut.move_len_q != cl_len_q[c][head]) || (u_dut.move_beat_q != cl_beat_q[c]) ||
+            (u_dut.move_beat_q > u_dut.move_len_q)) begin
+          move_ok = 1'b0;
+        end
+      end else if (cl_beat_q[c] != '0) begin
+        move_ok = 1'b0;
+      end
+    end
+  end
+
+  // Every stored request is aligned and within 4 KB, because the queues are
+  // written only from valid requests.
+  logic requests_ok;
+
+  always_comb begin
+    requests_ok = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+        if ((cl_addr_q[c][entry][3:0] != 4'd0) ||
+            ({1'b0, cl_addr_q[c][entry][11:4]} + 9'(cl_len_q[c][entry]) >= 9'd256)) begin
+          requests_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Each AW entry is the next burst of its client after the AWs already taken
+  // and the entries ahead of it.
+  logic [FifoDepth-1:0][ClientWidth-1:0] aw_list;
+  logic                                  aw_entries_ok;
+
+  always_comb begin
+    qptr_t [NUM_CLIENTS-1:0] aw_next;
+    aw_next       = cl_aw_q;
+    aw_list       = '0;
+    aw_entries_ok = aw_fifo_ok;
+    for (int unsigned j = 0; j < FifoDepth; j++) begin
+      if (j < int'(aw_queued)) begin
+        logic [ClientWidth-1:0] client;
+        logic [ QueueWidth-1:0] burst;
+        client     = aw_entry[j].id[ClientWidth-1:0];
+        burst      = aw_next[client][QueueWidth-1:0];
+        aw_list[j] = client;
+        if ((int'(aw_entry[j].id) >= NUM_CLIENTS) ||
+            (aw_entry[j].addr != cl_addr_q[client][burst]) ||
+            (aw_entry[j].len != cl_len_q[client][burst])) begin
+          aw_entries_ok = 1'b0;
+        end
+        aw_next[client] = aw_next[client] + 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      if (aw_next[c] != started[c]) begin
+        aw_entries_ok = 1'b0;
+      end
+    end
+  end
+
+  // The beats in the W FIFO carry on from the W channel position, and the
+  // move carries on from the last of them. A burst that has not yet shown
+  // its first beat on the W channel is listed in first_list.
+  logic [ListDepth-1:0][ClientWidth-1:0] first_list;
+  logic [          1:0]                  first_count;
+  logic                                  w_entries_ok;
+
+  always_comb begin
+    qptr_t [NUM_CLIENTS-1:0] w_next;
+    logic                    open;
+    logic  [ClientWidth-1:0] open_client;
+    logic  [  ALC_LEN_W-1:0] open_beat;
+    w_next       = cl_w_q;
+    open         = w_open_q;
+    open_client  = w_client_q;
+    open_beat    = w_beat_q;
+    first_list   = '0;
+    first_count  = '0;
+    w_entries_ok = w_fifo_ok && (w_open_q == (w_beat_q != '0)) &&
+                   (!w_open_q || (int'(w_client_q) < NUM_CLIENTS));
+
+    // queued beats
+    for (int unsigned j = 0; j < FifoDepth; j++) begin
+      if (j < int'(w_queued)) begin
+        logic [   TagWidth-1:0] tag;
+        logic [ClientWidth-1:0] client;
+        logic [ QueueWidth-1:0] burst;
+        logic [  ALC_LEN_W-1:0] beat;
+        logic [  ALC_LEN_W-1:0] len;
+        tag    = w_entry[j].data[TagWidth-1:0];
+        client = tag[TagWidth-1-:ClientWidth];
+        burst  = w_next[client][QueueWidth-1:0];
+        beat   = tag[ALC_LEN_W-1:0];
+        len    = cl_len_q[client][burst];
+        if ((w_entry[j].data != ALC_DATA_W'(tag)) || (int'(client) >= NUM_CLIENTS) ||
+            (open && (client != open_client)) || (beat != (open ? open_beat : '0)) ||
+            (tag[ALC_LEN_W+:QueueWidth] != burst) || (beat > len) ||
+            (w_entry[j].last != (beat == len))) begin
+          w_entries_ok = 1'b0;
+        end
+        if (!open) begin
+          first_list[first_count] = client;
+          first_count             = first_count + 1'b1;
+        end
+        if (w_entry[j].last) begin
+          w_next[client] = w_next[client] + 1'b1;
+          open           = 1'b0;
+        end else begin
+          open        = 1'b1;
+          open_client = client;
+          open_beat   = beat + 1'b1;
+        end
+      end
+    end
+
+    // beat to be moved next
+    if (open) begin
+      if (!moving[open_client] || (u_dut.move_beat_q != open_beat)) begin
+        w_entries_ok = 1'b0;
+      end
+    end else if (u_dut.move_busy_q) begin
+      if (u_dut.move_beat_q != '0) begin
+        w_entries_ok = 1'b0;
+      end
+      first_list[first_count] = u_dut.move_client_q;
+      first_count             = first_count + 1'b1;
+    end
+
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      if (w_next[c] != cl_rd_q[c]) begin
+        w_entries_ok = 1'b0;
+      end
+    end
+  end
+
+  // A burst that one channel has taken and the other has not is recorded in
+  // order_q and still held by the other channel, in its FIFO or its move.
+  // Bursts that neither has taken are held by both, in the same order.
+  logic order_ok;
+
+  always_comb begin
+    qptr_t aw_lead;
+    qptr_t w_lead;
+    aw_lead  = qptr_t'(aw_count_q - w_count_q);
+    w_lead   = qptr_t'(w_count_q - aw_count_q);
+    order_ok = (qptr_t'(aw_count_q + qptr_t'(aw_queued)) ==
+                qptr_t'(w_count_q + qptr_t'(first_count)));
+    for (int unsigned j = 0; j < FifoDepth; j++) begin
+      qptr_t position;
+      qptr_t offset;
+      position = qptr_t'(aw_count_q + qptr_t'(j));
+      offset   = qptr_t'(position - w_count_q);
+      if (j < int'(aw_queued)) begin
+        if (w_ahead && (qptr_t'(j) < w_lead)) begin
+          if (order_q[position[QueueWidth-1:0]] != aw_list[j]) begin
+            order_ok = 1'b0;
+          end
+        end else if ((offset >= qptr_t'(first_count)) || (first_list[offset] != aw_list[j])) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned j = 0; j < ListDepth; j++) begin
+      qptr_t position;
+      position = qptr_t'(w_count_q + qptr_t'(j));
+      if ((j < int'(first_count)) && aw_ahead && (qptr_t'(j) < aw_lead)) begin
+        if (order_q[position[QueueWidth-1:0]] != first_list[j]) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // outstanding counts
+  logic counts_ok;
+
+  always_comb begin
+    logic  [CountWidth-1:0] on_bus;
+    logic  [CountWidth-1:0] granted;
+    qptr_t                  aw_taken;
+    qptr_t                  w_taken;
+    on_bus   = '0;
+    granted  = '0;
+    aw_taken = '0;
+    w_taken  = qptr_t'(w_open_q);
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      on_bus   = on_bus + CountWidth'(qptr_t'(cl_aw_q[c] - cl_b_q[c]));
+      granted  = granted + CountWidth'(qptr_t'(cl_wr_q[c] - cl_b_q[c]));
+      aw_taken = aw_taken + cl_aw_q[c];
+      w_taken  = w_taken + cl_w_q[c];
+    end
+    counts_ok = (axi_out_q == on_bus) && (granted_q == granted) && (aw_count_q == aw_taken) &&
+                (w_count_q == w_taken) &&
+                (CountWidth'(u_dut.outstanding_q) ==
+                 axi_out_q + CountWidth'(aw_queued) + CountWidth'(u_dut.b_valid_q));
+  end
+
+  `ALC_ASSERT(a_fv_state_clients, clients_ok)
+  `ALC_ASSERT(a_fv_state_move, move_ok)
+  `ALC_ASSERT(a_fv_state_requests, requests_ok)
+  `ALC_ASSERT(a_fv_state_aw, aw_entries_ok)
+  `ALC_ASSERT(a_fv_state_w, w_entries_ok)
+  `ALC_ASSERT(a_fv_state_order, order_ok)
+  `ALC_ASSERT(a_fv_state_counts, counts_ok)
+  `ALC_ASSERT(a_fv_state_bready, bready == out_of_reset_q && (out_of_reset_q || axi_out_q == '0))
+  `ALC_ASSERT(a_fv_state_b, b_fire_q == u_dut.b_valid_q &&
+                            (!b_fire_q || (u_dut.b_id_q == ALC_ID_W'(b_client_q) &&
+                                           u_dut.b_err_q == b_err_q)))
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client_state
+    `ALC_ASSERT(a_fv_state_rsp,
+                cl_out_q[c] == CountWidth'(qptr_t'(cl_wr_q[c] - cl_b_q[c])) +
+                               CountWidth'(b_fire_q && b_client_q == ClientWidth'(c)))
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 

@@ -1,12 +1,18 @@
 # ============================================================================
-# dma_wr.sby : alc_dma write path bounded proof
+# dma_wr.sby : alc_dma write path proof
 # ============================================================================
 
+# The bmc task is not run by make formal, because the prove task covers it.
+# It gives a trace from reset when the induction step fails.
+
 [tasks]
+prove : default
+cover : default
 bmc
-cover
 
 [options]
+prove: mode prove
+prove: depth 2
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
@@ -14,6 +20,7 @@ cover: depth 12
 timeout 900
 
 [engines]
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
