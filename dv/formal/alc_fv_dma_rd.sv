@@ -420,6 +420,346 @@ module alc_fv_dma_rd
   end
 
   // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+
+  // These checks tie the shadow queues and counters above to the state of
+  // alc_dma_rd, so that the induction step starts only from states that the
+  // bursts in flight explain. The queues, pointers, slot table, reorder
+  // buffer and pipeline of the design are reached by hierarchical names.
+  // A pointer of the design has SeqWidth bits and is lifted to a harness
+  // pointer by its distance from cl_rd_q.
+  localparam int unsigned FifoDepth  = 2;
+  localparam int unsigned NumSlots   = MAX_READS + CLIENT_SLOTS;
+  localparam int unsigned SlotWidth  = $clog2(NumSlots);
+  localparam int unsigned QueueWidth = SeqWidth - 1;
+  localparam int unsigned ReadyWidth = $clog2(CLIENT_SLOTS * ALC_MAX_BEATS + 1);
+  localparam int unsigned HeldWidth  = $clog2(CLIENT_SLOTS + 2);
+  localparam int unsigned WordWidth  = ALC_DATA_W + 1;
+
+  typedef logic [SeqWidth-1:0]  seq_t;
+  typedef logic [ALC_LEN_W-1:0] beat_t;
+
+  typedef struct packed {
+    logic [ALC_ID_W-1:0]  id;
+    logic [AddrWidth-1:0] addr;
+    logic [ALC_LEN_W-1:0] len;
+  } ar_entry_t;
+
+  typedef struct packed {
+    logic [SlotWidth-1:0] slot;
+    beat_t                len;
+  } queue_entry_t;
+
+  function automatic logic [WordWidth-1:0] beat_word(seq_t burst, beat_t beat, logic err);
+    return {ALC_DATA_W'({err, burst, beat}), err};
+  endfunction
+
+  // A position past the last burst must be at its first beat.
+  function automatic logic in_burst(beat_t beat, ptr_t burst, ptr_t last, beat_t len);
+    return (burst == last) ? (beat == '0) : (beat <= len);
+  endfunction
+
+  ar_entry_t [FifoDepth-1:0] ar_entry;
+  logic      [          1:0] ar_queued;
+
+  for (genvar j = 0; j < FifoDepth; j++) begin : g_ar_entry
+    assign ar_entry[j] = ar_entry_t'(u_dut.u_ar_fifo.mem_q[u_dut.u_ar_fifo.rd_ptr_q ^ 1'(j)]);
+  end
+
+  assign ar_queued = u_dut.u_ar_fifo.count_q;
+
+  // The positions of each client follow one another: delivered (cl_rd_q
+  // and cl_beat_q), committed, fetched, received and taken from the R
+  // channel (id_rd_q and id_beat_q).
+  ptr_t  [NUM_CLIENTS-1:0] commit_ptr;
+  beat_t [NUM_CLIENTS-1:0] commit_beat;
+  ptr_t  [NUM_CLIENTS-1:0] fetch_ptr;
+  beat_t [NUM_CLIENTS-1:0] fetch_beat;
+  ptr_t  [NUM_CLIENTS-1:0] rx_ptr;
+  logic  [NUM_CLIENTS-1:0] rx_pending;
+  logic                    positions_ok;
+
+  always_comb begin
+    positions_ok = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      logic  piped;
+      ptr_t  id_ptr;
+      beat_t id_beat;
+      ptr_t  open;
+
+      // committed: one beat past the output register
+      commit_ptr[c]  = cl_rd_q[c];
+      commit_beat[c] = cl_beat_q[c];
+      if (u_dut.out_valid_q[c]) begin
+        if (u_dut.out_beat_q[c].last) begin
+          commit_ptr[c]  = cl_rd_q[c] + 1'b1;
+          commit_beat[c] = '0;
+        end else begin
+          commit_beat[c] = cl_beat_q[c] + 1'b1;
+        end
+      end
+
+      // fetched: one beat past the pipeline register
+      piped         = u_dut.pipe_valid_q && u_dut.pipe_owner_q[c];
+      fetch_ptr[c]  = commit_ptr[c];
+      fetch_beat[c] = commit_beat[c];
+      if (piped) begin
+        if (u_dut.pipe_last_q) begin
+          fetch_ptr[c]  = commit_ptr[c] + 1'b1;
+          fetch_beat[c] = '0;
+        end else begin
+          fetch_beat[c] = commit_beat[c] + 1'b1;
+        end
+      end
+
+      // received: the registered R beat is one behind the ID counters
+      rx_ptr[c]     = cl_rd_q[c] + ptr_t'(seq_t'(u_dut.rx_ptr_q[c] - cl_rd_q[c][SeqWidth-1:0]));
+      rx_pending[c] = u_dut.r_valid_q && (u_dut.r_id_q == ALC_ID_W'(c));
+      id_ptr        = rx_ptr[c];
+      id_beat       = u_dut.rx_beat_q[c];
+      if (rx_pending[c]) begin
+        if (u_dut.r_last_q) begin
+          id_ptr  = rx_ptr[c] + 1'b1;
+          id_beat = '0;
+        end else begin
+          id_beat = u_dut.rx_beat_q[c] + 1'b1;
+        end
+      end
+
+      open = ptr_t'(cl_wr_q[c] - cl_rd_q[c]);
+      if ((u_dut.dlv_ptr_q[c] != commit_ptr[c][SeqWidth-1:0]) ||
+          (u_dut.dlv_beat_q[c] != commit_beat[c]) ||
+          (u_dut.fetch_ptr_q[c] != fetch_ptr[c][SeqWidth-1:0]) ||
+          (u_dut.fetch_beat_q[c] != fetch_beat[c]) ||
+          (u_dut.alloc_ptr_q[c] != cl_wr_q[c][SeqWidth-1:0]) ||
+          (id_rd_q[c] != id_ptr) || (id_beat_q[c] != id_beat) ||
+          (ptr_t'(commit_ptr[c] - cl_rd_q[c]) > ptr_t'(fetch_ptr[c] - cl_rd_q[c])) ||
+          (ptr_t'(fetch_ptr[c] - cl_rd_q[c]) > ptr_t'(rx_ptr[c] - cl_rd_q[c])) ||
+          ((fetch_ptr[c] == rx_ptr[c]) && (fetch_beat[c] > u_dut.rx_beat_q[c])) ||
+          (ptr_t'(rx_ptr[c] - cl_rd_q[c]) > ptr_t'(id_wr_q[c] - cl_rd_q[c])) ||
+          (ptr_t'(id_wr_q[c] - cl_rd_q[c]) > open) ||
+          (ptr_t'(cl_wr_q[c] - commit_ptr[c]) > ptr_t'(CLIENT_SLOTS)) ||
+          (u_dut.held_q[c] != HeldWidth'(open)) ||
+          (u_dut.stalled_q[c] && !u_dut.out_valid_q[c])) begin
+        positions_ok = 1'b0;
+      end
+
+      // beats within their bursts
+      if (!in_burst(cl_beat_q[c], cl_rd_q[c], cl_wr_q[c], cl_len_q[c][cl_rd_q[c][SeqWidth-1:0]]) ||
+          !in_burst(commit_beat[c], commit_ptr[c], cl_wr_q[c],
+                  cl_len_q[c][commit_ptr[c][SeqWidth-1:0]]) ||
+          !in_burst(fetch_beat[c], fetch_ptr[c], cl_wr_q[c],
+                  cl_len_q[c][fetch_ptr[c][SeqWidth-1:0]]) ||
+          !in_burst(u_dut.rx_beat_q[c], rx_ptr[c], id_wr_q[c],
+                  cl_len_q[c][rx_ptr[c][SeqWidth-1:0]])) begin
+        positions_ok = 1'b0;
+      end
+    end
+  end
+
+  // queue entries, slot table and the received beats in the buffer
+  logic queues_ok;
+  logic slots_ok;
+  logic buffer_ok;
+
+  always_comb begin
+    queues_ok = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      for (int unsigned k = 0; k < CLIENT_SLOTS; k++) begin
+        ptr_t         burst;
+        queue_entry_t entry;
+        burst = commit_ptr[c] + ptr_t'(k);
+        entry = queue_entry_t'(u_dut.queue_q[c][burst[QueueWidth-1:0]]);
+        if (ptr_t'(k) < ptr_t'(cl_wr_q[c] - commit_ptr[c])) begin
+          if ((entry.len != cl_len_q[c][burst[SeqWidth-1:0]]) || !u_dut.slot_busy_q[entry.slot] ||
+              (u_dut.slot_owner_q[entry.slot] != ClientWidth'(c)) ||
+              (u_dut.slot_seq_q[entry.slot] != burst[SeqWidth-1:0])) begin
+            queues_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slots_ok  = 1'b1;
+    buffer_ok = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      logic [ClientWidth-1:0] owner;
+      seq_t                   seq;
+      ptr_t                   burst;
+      queue_entry_t           entry;
+      owner = u_dut.slot_owner_q[s];
+      seq   = u_dut.slot_seq_q[s];
+      burst = cl_rd_q[owner] + ptr_t'(seq_t'(seq - cl_rd_q[owner][SeqWidth-1:0]));
+      entry = queue_entry_t'(u_dut.queue_q[owner][seq[QueueWidth-1:0]]);
+      if (u_dut.slot_busy_q[s]) begin
+        if ((int'(owner) >= NUM_CLIENTS) || (entry.slot != SlotWidth'(s)) ||
+            (ptr_t'(burst - commit_ptr[owner]) >= ptr_t'(cl_wr_q[owner] - commit_ptr[owner]))) begin
+          slots_ok = 1'b0;
+        end
+        for (int unsigned b = 0; b < ALC_MAX_BEATS; b++) begin
+          logic [WordWidth-1:0] word;
+          logic                 received;
+          word     = u_dut.u_buffer.g_flops.mem_q[{SlotWidth'(s), beat_t'(b)}];
+          received = (ptr_t'(burst - cl_rd_q[owner]) < ptr_t'(rx_ptr[owner] - cl_rd_q[owner]) &&
+                      beat_t'(b) <= cl_len_q[owner][seq]) ||
+                     (burst == rx_ptr[owner] && beat_t'(b) < u_dut.rx_beat_q[owner]);
+          if (received && (word != beat_word(seq, beat_t'(b), word[0]))) begin
+            buffer_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // pipeline, output registers and the registered R beat
+  logic pipe_ok;
+
+  always_comb begin
+    pipe_ok = ((u_dut.pipe_owner_q & (u_dut.pipe_owner_q - 1'b1)) == '0) &&
+              (!u_dut.pipe_valid_q || (u_dut.pipe_owner_q != '0)) &&
+              (u_dut.rready_q == out_of_reset_q);
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      queue_entry_t entry;
+      seq_t         seq;
+      entry = queue_entry_t'(u_dut.queue_q[c][commit_ptr[c][QueueWidth-1:0]]);
+      seq   = commit_ptr[c][SeqWidth-1:0];
+      if (u_dut.pipe_valid_q && u_dut.pipe_owner_q[c]) begin
+        if ((commit_ptr[c] == cl_wr_q[c]) || (u_dut.pipe_slot_q != entry.slot) ||
+            (u_dut.pipe_last_q != (commit_beat[c] == entry.len)) ||
+            (u_dut.buf_rdata != beat_word(seq, commit_beat[c], u_dut.buf_rdata[0]))) begin
+          pipe_ok = 1'b0;
+        end
+      end
+      if (u_dut.out_valid_q[c]) begin
+        if ((cl_rd_q[c] == cl_wr_q[c]) ||
+            (u_dut.out_beat_q[c] != {ALC_DATA_W'({u_dut.out_beat_q[c].err, cl_rd_q[c][SeqWidth-1:0],
+                                                   cl_beat_q[c]}),
+                                     cl_end[c], u_dut.out_beat_q[c].err})) begin
+          pipe_ok = 1'b0;
+        end
+      end
+      if (rx_pending[c]) begin
+        if ((rx_ptr[c] == id_wr_q[c]) ||
+            (u_dut.r_last_q != (u_dut.rx_beat_q[c] == cl_len_q[c][rx_ptr[c][SeqWidth-1:0]])) ||
+            ({u_dut.r_data_q, u_dut.r_err_q} !=
+             beat_word(rx_ptr[c][SeqWidth-1:0], u_dut.rx_beat_q[c], u_dut.r_err_q))) begin
+          pipe_ok = 1'b0;
+        end
+      end
+    end
+    if (u_dut.r_valid_q && (int'(u_dut.r_id_q) >= NUM_CLIENTS)) begin
+      pipe_ok = 1'b0;
+    end
+    if (!out_of_reset_q && (axi_out_q != '0)) begin
+      pipe_ok = 1'b0;
+    end
+  end
+
+  // arrived beats not yet fetched
+  logic ready_ok;
+
+  always_comb begin
+    ready_ok = 1'b1;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      logic [ReadyWidth-1:0] count;
+      count = ReadyWidth'(u_dut.rx_beat_q[c]) - ReadyWidth'(fetch_beat[c]);
+      for (int unsigned k = 0; k <= CLIENT_SLOTS; k++) begin
+        ptr_t burst;
+        burst = fetch_ptr[c] + ptr_t'(k);
+        if (ptr_t'(k) < ptr_t'(rx_ptr[c] - fetch_ptr[c])) begin
+          count = count + ReadyWidth'(cl_len_q[c][burst[SeqWidth-1:0]]) + 1'b1;
+        end
+      end
+      if (u_dut.ready_q[c] != count) begin
+        ready_ok = 1'b0;
+      end
+    end
+  end
+
+  // AR FIFO against the requests in order, and the ID queues
+  logic requests_ok;
+
+  always_comb begin
+    ptr_t [NUM_CLIENTS-1:0] ar_next;
+    int unsigned            on_bus;
+    ar_next     = id_wr_q;
+    on_bus      = '0;
+    requests_ok = (ar_queued <= 2'(FifoDepth)) &&
+                  (u_dut.u_ar_fifo.wr_ptr_q == (u_dut.u_ar_fifo.rd_ptr_q ^ ar_queued[0])) &&
+                  ((OrderWidth + 1)'(order_wr_q - order_rd_q) == (OrderWidth + 1)'(ar_queued));
+    for (int unsigned j = 0; j < FifoDepth; j++) begin
+      order_t expected;
+      ptr_t   burst;
+      expected = order_q[order_rd_q[OrderWidth-1:0] + OrderWidth'(j)];
+      burst    = ar_next[expected.client];
+      if (j < int'(ar_queued)) begin
+        if ((ar_entry[j].id != ALC_ID_W'(expected.client)) ||
+            (int'(expected.client) >= NUM_CLIENTS) || (ar_entry[j].addr != expected.addr) ||
+            (ar_entry[j].len != expected.len) ||
+            (expected.len != cl_len_q[expected.client][burst[SeqWidth-1:0]])) begin
+          requests_ok = 1'b0;
+        end
+        ar_next[expected.client] = ar_next[expected.client] + 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < OrderDepth; i++) begin
+      if ((order_q[i].addr[3:0] != 4'd0) ||
+          ({1'b0, order_q[i].addr[11:4]} + 9'(order_q[i].len) >= 9'd256)) begin
+        requests_ok = 1'b0;
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      if (ar_next[c] != cl_wr_q[c]) begin
+        requests_ok = 1'b0;
+      end
+      for (int unsigned k = 0; k < TrackDepth; k++) begin
+        ptr_t burst;
+        burst = cl_rd_q[c] + ptr_t'(k);
+        if ((ptr_t'(k) < ptr_t'(id_wr_q[c] - cl_rd_q[c])) &&
+            (id_len_q[c][burst[SeqWidth-1:0]] != cl_len_q[c][burst[SeqWidth-1:0]])) begin
+          requests_ok = 1'b0;
+        end
+      end
+      on_bus = on_bus + int'(ptr_t'(id_wr_q[c] - id_rd_q[c]));
+    end
+    if ((int'(axi_out_q) != on_bus) ||
+        (int'(u_dut.outstanding_q) !=
+         int'(axi_out_q) + int'(ar_queued) + int'(u_dut.r_valid_q && u_dut.r_last_q))) begin
+      requests_ok = 1'b0;
+    end
+  end
+
+  // A client that has waited for a cycle is served by the fetch arbiter
+  // within NUM_CLIENTS cycles, and its beat then takes two more cycles
+  // through the pipeline and the output register.
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_progress_state
+    logic piped;
+    logic shown;
+
+    assign piped = u_dut.pipe_valid_q && u_dut.pipe_owner_q[c];
+    assign shown = u_dut.out_valid_q[c];
+
+    `ALC_ASSERT(a_fv_state_progress,
+                (wait_q[c] == '0 || (!u_dut.stalled_q[c] && !rx_pending[c] &&
+                                     (u_dut.waiting_q[c] || piped || shown))) &&
+                (wait_q[c] < WaitWidth'(NUM_CLIENTS) || u_dut.fetch_grant[c] || piped || shown) &&
+                (wait_q[c] <= WaitWidth'(NUM_CLIENTS) || piped || shown) &&
+                (wait_q[c] <= WaitWidth'(NUM_CLIENTS + 1) || shown) &&
+                wait_q[c] <= WaitWidth'(NUM_CLIENTS + 2))
+  end
+
+  `ALC_ASSERT(a_fv_state_positions, positions_ok)
+  `ALC_ASSERT(a_fv_state_queues, queues_ok)
+  `ALC_ASSERT(a_fv_state_slots, slots_ok)
+  `ALC_ASSERT(a_fv_state_buffer, buffer_ok)
+  `ALC_ASSERT(a_fv_state_pipe, pipe_ok)
+  `ALC_ASSERT(a_fv_state_ready, ready_ok)
+  `ALC_ASSERT(a_fv_state_requests, requests_ok)
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 

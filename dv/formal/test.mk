@@ -58,9 +58,12 @@ formal:
 	done; \
 	exit $$fail
 
-# The exactly-once proof with two rings and the cover that fills the
-# completion ring run longer than CI allows, so they have their own target.
+# The exactly-once proof with two rings, the cover that fills the
+# completion ring and the unbounded alc_dma read proofs run longer than CI
+# allows, so they have their own target. The read proofs run one after the
+# other, after the jobq tasks.
 JOBQ_DEEP_TASKS := rings wrap
+DMA_DEEP_PROOFS := dma_rd_short dma_rd_long
 
 formal-deep:
 	@set -e; out=$(or $(BUILD),build)/formal; mkdir -p $$out/src; \
@@ -73,6 +76,10 @@ formal-deep:
 	TMPDIR=/tmp timeout 5700 sby -f -j 2 --prefix $$out/jobq dv/formal/jobq.sby $(JOBQ_DEEP_TASKS) \
 	  > $$out/jobq_deep.log 2>&1 || true; \
 	echo "formal-deep: sby ran $$(( $$(date +%s) - start )) s"; \
+	for p in $(DMA_DEEP_PROOFS); do \
+	  TMPDIR=/tmp timeout 2000 sby -f --prefix $$out/$$p dv/formal/$$p.sby prove \
+	    > $$out/$${p}_deep.log 2>&1 || true; \
+	done; \
 	fail=0; \
 	for t in $(JOBQ_DEEP_TASKS); do \
 	  if grep -q "jobq_$$t\] DONE (PASS" $$out/jobq_deep.log; then \
@@ -81,6 +88,16 @@ formal-deep:
 	  else \
 	    grep -E "jobq_$$t\].*(failed|ERROR|UNKNOWN|TIMEOUT|rror:)" $$out/jobq_deep.log | tail -n 8; \
 	    echo "FAIL formal-deep jobq $$t"; fail=1; \
+	  fi; \
+	done; \
+	for p in $(DMA_DEEP_PROOFS); do \
+	  log=$$out/$${p}_deep.log; \
+	  if grep -q "$${p}_prove\] DONE (PASS" $$log; then \
+	    secs=$$(grep -h "$${p}_prove\] summary: Elapsed clock" $$log | sed 's/.*(\([0-9]*\))$$/\1/'); \
+	    echo "PASS formal-deep $$p prove ($$secs s)"; \
+	  else \
+	    grep -E "failed|ERROR|UNKNOWN|TIMEOUT|rror:" $$log | tail -n 8; \
+	    echo "FAIL formal-deep $$p prove"; fail=1; \
 	  fi; \
 	done; \
 	exit $$fail
