@@ -729,8 +729,8 @@ total                    2,049
 ====================  ========  =====================
 
 The earlier run of make formal failed because the jobq proof reached its
-900 s limit. The three alc_dma proofs have a 900 s limit as well, because
-on a loaded machine their bounded runs take more than 400 s (dma_rd_short
+900 s limit. The alc_dma proofs have a 900 s limit as well, because on a
+loaded machine the bounded read runs take more than 400 s (dma_rd_short
 494 s and dma_rd_long 467 s in the later run).
 
 8. Mutants
@@ -1221,8 +1221,8 @@ without cutpoints, and most of its time goes to writing its second trace.
 10. alc_dma proofs
 ==================
 
-The alc_dma proofs of make formal run the harnesses dv/formal/alc_fv_dma_rd.sv
-and dv/formal/alc_fv_dma_wr.sv at two clients, 16-bit addresses and reduced
+The alc_dma proofs run the harnesses dv/formal/alc_fv_dma_rd.sv and
+dv/formal/alc_fv_dma_wr.sv at two clients, 16-bit addresses and reduced
 limits: 2 reads and 2 read slots per client, and 2 writes. Each harness is
 also replayed in Verilator at the full limits (tb_fv_dma_rd and tb_fv_dma_wr,
 three clients, 16 reads and 8 writes), where its properties run as
@@ -1254,52 +1254,147 @@ granted (2 on the bus and one parked per client) and 3 bursts per client
 between request and response. A beat lost, repeated or taken in a gap
 breaks the position check (a_fv_w_beat) or the last flag. Mutant row 44,
 which takes a beat in a gap, was run once with sby on a copy of the RTL,
-outside the make targets: it fails a_w_last_match of alc_dma_wr at step 5,
-and a_fv_w_beat at step 6 with that assertion removed.
+outside the make targets: it fails a_w_last_match of alc_dma_wr at step 5
+of the bmc task, and a_fv_w_beat at step 6 with that assertion removed.
 
-The cover task shows that the gaps reach the limits within the depth. Each
-write limit is reached during a gap inside a burst by step 7, and the
-bounded check runs to depth 13, so the depth did not need to grow when the
-gaps were allowed. The proofs are listed below with their results.
+The cover task shows that the gaps reach the limits. Each write limit is
+reached during a gap inside a burst by step 7.
 
-==================  ======================  ===============  ====================================  ===========
-Task                Size                    Engine           Result                                Time
-==================  ======================  ===============  ====================================  ===========
-dma_wr bmc          2 writes, 1 to 16       smtbmc bitwuzla  no failure up to depth 13             208, 90 s
+10.1 Induction invariants
+-------------------------
+
+All three proofs are unbounded. Each is a k-induction (smtbmc bitwuzla)
+over the harness checks and a set of invariants that tie the shadow queues
+and counters of the harness to the state of the design. The harness reaches
+that state by hierarchical names, and the RTL is not changed for it. The
+invariants are assertions named a_fv_state_*, so the replays check them at
+the full limits as well. The write proof rests on the invariants in the
+table below.
+
+=====================  =========================================================
+Assertion              Invariant
+=====================  =========================================================
+a_fv_state_clients     Per client, cl_b_q is at most cl_aw_q and cl_w_q, cl_w_q
+                       at most cl_rd_q, and both cl_aw_q and cl_rd_q at most
+                       the bursts started. At most 2 bursts are started and
+                       not answered, and a parked request is the next accepted
+                       burst, with its address and length.
+a_fv_state_move        The burst being moved is the oldest open burst of its
+                       client, with its length and the beat count of the
+                       client.
+a_fv_state_requests    Every request held by the harness is aligned and within
+                       4 KB.
+a_fv_state_aw          Each AW FIFO entry is the next burst of its client after
+                       the AWs taken and the entries ahead of it, and the
+                       entries of every client add up to its started bursts.
+a_fv_state_w           The W FIFO beats carry on from the position of the W
+                       channel with their tags, last flags and zero upper data
+                       bits, and the move carries on from the last of them.
+                       The last beats of every client add up to its moved
+                       bursts.
+a_fv_state_order       A burst that one channel has taken and the other has not
+                       is recorded in order_q and still held by the other
+                       channel. Bursts that neither has taken are held by both,
+                       in the same order.
+a_fv_state_counts      The AXI, granted, AW and W counts equal the sums of the
+                       client counters, and outstanding_q counts the bursts on
+                       the bus, in the AW FIFO and in the response register.
+a_fv_state_bready      BREADY is high from the second cycle out of reset, and
+                       no burst is on the bus before it.
+a_fv_state_b           The response register holds the last response taken,
+                       with its ID and error.
+a_fv_state_rsp         The responses owed to each client equal its accepted
+                       bursts that are not yet answered.
+=====================  =========================================================
+
+The read proofs rest on the invariants below. A pointer of alc_dma_rd is
+compared with a harness pointer through its distance from cl_rd_q.
+
+=====================  =========================================================
+Assertion              Invariant
+=====================  =========================================================
+a_fv_state_positions   Per client, the delivered, committed, fetched, received
+                       and R channel positions follow one another, each within
+                       its burst, and the pointers, beat counters, held_q and
+                       stalled_q of alc_dma_rd match them.
+a_fv_state_queues      Every request queue entry from the committed burst on
+                       has the length of its burst and a busy slot whose owner
+                       and sequence number name it.
+a_fv_state_slots       Every busy slot belongs to a live queue entry of its
+                       owner, and that entry names it.
+a_fv_state_buffer      Every beat received into a busy slot holds its burst
+                       number, position and error in the reorder buffer.
+a_fv_state_pipe        The pipeline register and the buffer output, the output
+                       registers and the registered R beat hold the beats of
+                       their positions. RREADY is high from the second cycle
+                       out of reset, and no burst is on the bus before it.
+a_fv_state_ready       ready_q of each client counts its received beats from
+                       the fetched position on.
+a_fv_state_requests    The AR FIFO holds the requests of order_q, the ID queues
+                       keep the lengths of the client queues, and outstanding_q
+                       counts the bursts on the bus, in the AR FIFO and in the
+                       R register.
+a_fv_state_progress    A client that has waited one cycle is not stalled and
+                       has its next beat counted as ready, in the pipeline or
+                       in its output register. The fetch arbiter grants it
+                       within NUM_CLIENTS cycles, and the beat reaches the
+                       output register at most two cycles later, so wait_q
+                       never passes NUM_CLIENTS + 2.
+=====================  =========================================================
+
+The progress invariant makes a_fv_delivery_bound (8 cycles) inductive. The
+bounded read tasks delete the a_fv_state_* checks, so they check the same
+design as before the invariants were added. The unbounded read tasks take
+more than 5 minutes and run in make formal-deep, with a limit of 1,800 s
+each. The dma_wr bmc task (depth
+13) is kept for a trace from reset when the induction step fails, and make
+formal does not run it.
+
+An induction step that fails leaves its proof undecided, and make formal
+counts that as a failure. Mutant rows were run against the unbounded tasks
+once, with sby on a copy of the RTL, outside the make targets. Row 44 fails
+the induction step of dma_wr at a_w_last_match, and row 45, which keeps a
+started request parked, fails it at a_fv_state_clients. Row 70 of
+alc_dma_rd, which moves a held beat into a full output register, fails the
+induction step of dma_rd_short at a_fv_beat_order, a_fv_beat_last and
+a_fv_state_pipe.
+
+10.2 Results
+------------
+
+The proofs are listed below with their results.
+
+==================  ======================  ===============  ====================================  ======  ================
+Task                Size                    Engine           Result                                Time    Target
+==================  ======================  ===============  ====================================  ======  ================
+dma_wr prove        2 writes, 1 to 16       smtbmc bitwuzla  proved by k-induction of depth 2      20 s    make formal
                     beats
-dma_wr cover        same                    smtbmc bitwuzla  every cover by step 7 (depth 12):     19, 10 s
+dma_wr cover        same                    smtbmc bitwuzla  every cover by step 7 (depth 12):     17 s    make formal
                                                              2 writes at step 6, during a gap
                                                              2 writes and 4 granted at step 6
                                                              and 3 per client at step 7, the
                                                              last beat of a burst with a gap
                                                              taken at step 6
-dma_rd_short bmc    2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 13             424, 264 s
+dma_rd_short bmc    2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 13             307 s   make formal
                     client, 1 and 2 beats
-dma_rd_short cover  same                    smtbmc bitwuzla  every cover by step 9 (depth 14),     26, 14 s
+dma_rd_short cover  same                    smtbmc bitwuzla  every cover by step 9 (depth 14),     23 s    make formal
                                                              2 reads and 2 slots at step 5
-dma_rd_long         2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 12             337, 182 s
+dma_rd_long bmc     2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 12             326 s   make formal
                     client, 1 to 16 beats
-==================  ======================  ===============  ====================================  ===========
+dma_rd_short prove  same as dma_rd_short    smtbmc bitwuzla  proved by k-induction of depth 3      384 s   make formal-deep
+                    bmc
+dma_rd_long prove   same as dma_rd_long     smtbmc bitwuzla  proved by k-induction of depth 3      373 s   make formal-deep
+                    bmc
+==================  ======================  ===============  ====================================  ======  ================
 
-The figures of the table are from two make formal runs, one after the
-other, on the shared 8-core machine at a load average of 7 to 12 from other
-work. Both gave the same results. The whole target took 481 s and 273 s,
-against 256 s in the CI run of section 7 on the idle machine before the
-gaps were allowed, and the dma_wr proof, whose two tasks run side by side,
-took 209 s and 92 s of the 1,000 s that make formal allows each proof. Run with sby outside the make
-targets, at the same time as the harness that assumed no gap, the dma_wr
-bmc task took 46 s against 48 s, so the gaps do not slow it.
-
-All three proofs stay bounded. On the write harness with gaps allowed,
-k-induction (smtbmc bitwuzla, depth 20) fails in its induction step on
-a_fv_client_room and a_fv_rsp_expected from an arbitrary start state, and
-would need invariants that tie the harness counters to the state of
-alc_dma_wr. abc pdr had proved 28 of the 42 assertions when it was stopped
-after 1,200 s at a load average of 9 to 14: every RTL assertion that the
-proof holds from alc_dma_wr and its FIFOs and arbiters, the limit of 2
-writes on the bus, and the hold, shape and response routing checks. The AW and W match, order, last
-flag, granted limit and client room checks were still open. Both runs used
-sby in prove mode on the harness of make formal, outside the make targets.
+The times are wall-clock seconds on the shared 8-core machine, which ran
+other work at the same time, at a load average of 7 to 8. The make formal
+figures are from one run, in which the whole target took 397 s and the
+dma_wr proof, whose two tasks run side by side, took 21 s of the 1,000 s
+that make formal allows each proof. The make formal-deep figures are from
+one run, in which the two read proofs ran one after the other, after the
+jobq tasks. Run alone with sby outside the make targets, the dma_wr prove
+task took 5 s.
 
 The write replay drives gaps as well. After a beat of a burst is taken and
 the burst goes on, the client leaves a gap of 1 to 12 cycles one time in

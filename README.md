@@ -70,7 +70,7 @@ make lint test elab formal coverage mutants
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`) |
 | `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI |
-| `make formal-deep` | the exactly-once proof of alc_jobq with two rings and the cover that fills its completion ring, outside CI |
+| `make formal-deep` | the exactly-once proof of alc_jobq with two rings, the cover that fills its completion ring and the unbounded alc_dma read proofs, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with the cells of every unit |
 | `make timing-layout`, `make timing-slice` | OpenSTA on those netlists, no wires, ideal clock: setup at the slow corner, hold at both corners |
@@ -155,14 +155,15 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | gate-level build and run time, 8 cores shared with other builds | 193 s to build and 632 s to run the 53 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,170 of 3,193), 98.7% branches (983 of 996), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
-| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes, write clients free to leave gaps of any length inside a burst | bounded at depth 12 (read, 16-beat bursts) and 13 (read with 1 and 2 beats, and write), the read limits and the write limit reached by step 6, and each write limit during a gap by step 7 | | `make formal` |
+| proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes, write clients free to leave gaps of any length inside a burst | write path proved by k-induction (smtbmc bitwuzla, depth 2) in 20 s, read path bounded at depth 12 (16-beat bursts) and 13 (1 and 2 beats). The read limits and the write limit are reached by step 6, and each write limit during a gap by step 7 | | `make formal` |
+| same, read path unbounded | proved by k-induction (smtbmc bitwuzla, depth 3), 384 s with 1 and 2 beats and 373 s with 1 to 16 beats | | `make formal-deep` |
 | proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 131 s beside the other proofs | | `make formal` |
 | same, two cores and two rings, with the RTL assertions except those on the freed remainder and gcd units | bounded, depth 48 | | `make formal` |
 | depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
 | exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
 | mutants killed | 63 of 66, rows 17, 60 and 64 waived and proved equivalent (eqy and sby), 33 control and 33 datapath rows, at least one row in every file with logic and two in every such file over 300 lines | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps, `make formal` alone took 481 s and 273 s in two runs on the machine shared with other work (load average 7 to 12) | 1,800 s | `.ci/run`, `make formal` |
+| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps and the unbounded write proof, `make formal` alone took 397 s on the machine shared with other work (load average 7 to 8) | 1,800 s | `.ci/run`, `make formal` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -185,7 +186,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +164.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
-| DMA proofs bounded only | the alc_dma proofs of `make formal` are bounded (depths 12 and 13) with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties as concurrent assertions, and in `make test-dma`. On the write proof with gaps allowed, k-induction fails without further invariants, and abc pdr, stopped after 1,200 s, had proved 28 of its 42 assertions, but none of the match, order, last-beat, granted and room checks (sby in prove mode outside the make targets, doc/verification.rst section 10) |
+| DMA proofs at reduced limits | the alc_dma proofs run at two clients with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties and the induction invariants as concurrent assertions, and in `make test-dma`. The write path is proved unbounded in `make formal`. The read path is proved unbounded only in `make formal-deep`, outside CI, because its proofs take 384 s and 373 s, and CI checks it bounded at depths 12 and 13 (doc/verification.rst section 10) |
 | job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
 | read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. How many alc_derm clients of the 16-core build hold data back at once has not been measured |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
