@@ -101,7 +101,10 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    dispatch_wait, addr_stream_end, axi_desc_err,
                    axi_llr_err, axi_wr_err, axi_cwerr_wrap,
                    axi_rings_large, axi_desc_drop, axi_cring_hold,
-                   axi_abort_slow, axi_exokay, zero_llr
+                   axi_abort_slow, axi_exokay, zero_llr,
+                   spec_valid_pairs, spec_record_stop,
+                   spec_out_layout, spec_wdog_waits,
+                   spec_abort_race
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, seed cases random_seed1022,
@@ -135,13 +138,13 @@ Bit-exact extrinsics and decisions        smoke, random, memstress, full, core s
                                           core large, tb_siso
 Noiseless codeword in one iteration       noiseless, core small (noiseless jobs)
 Prologue, window and metric carry         core small, core large, tb_siso
-Descriptor validation, every cause        reject, ctrl reject
+Descriptor validation, every cause        reject, ctrl reject, spec_valid_pairs
 Streams that end at the top of the        ctrl addrend
 address space, and one beat past it
 Rings, doorbells and priority             random, ctrl ring0, ctrl prio
 Ping-pong halves of every core            pingpong, every tb_core run (overlap count)
 Early stop by CRC, stability or either    core crc, core small (stable jobs),
-                                          early_stop
+                                          early_stop, spec_record_stop
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Masks that transmit nothing: LLR streams  zero_llr
@@ -249,6 +252,21 @@ validation ends, waiting jobs keep the
 old tables
 Stream ends at the top of the address     addr_stream_end
 space, one beat past it and at it
+Validation order for every pair of        spec_valid_pairs
+causes and for three profile faults,
+every field at the ends of its range
+Record words 2 and 3 rebuilt from the     spec_record_stop, spec_out_layout
+stop rule, the CRC and the channel signs
+ENC_END_ERR from a wrong circulation row  spec_record_stop
+Decision and re-encoded layouts at N      spec_out_layout
+from 48 to 1,023, streams ending on a
+beat and one value either side of it,
+punctured against mother rate
+Watchdog counting the LLR wait and the    spec_wdog_waits
+write responses, not the descriptor
+fetch, and WDOG_LIMIT written mid-decode
+Abort swept across a job's record         spec_abort_race
+hand-over and across its watchdog expiry
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the
@@ -356,6 +374,74 @@ All of these tests pass on the present RTL (make test-top). addr_stream_end
 failed before validation checked the end of every used stream, with the
 seven cases whose stream starts below 2^ADDR_WIDTH decoded with status OK.
 
+The spec_ tests take their expected values from the interface and decoder
+specifications and hold the model to them before the block is checked.
+spec_valid_pairs gives each descriptor two validation causes, for every
+pair of the eleven, and three at once for every triple of the six causes
+that a profile can carry (disabled, mask period, CRC length, code,
+permutation, circulation). Each cause turns over its variants, among them
+N of 0, 47, MAX_COUPLES + 1 and 4,095, ITERATIONS of 0, 17 and 31,
+REPLICAS of 0, 5 and 7, LLR_WIDTH of 0, 3, 9 and 15, mask 6 or 7 or a
+PERIOD of 0 or above 32, CRC_LEN of 33 or 63, PROLOGUE of 65 or 127, a
+permutation with P0 or a Q at N or above, a gcd above 1 or two equal
+residues, and an unaligned or out-of-range used address. The record must
+carry the first cause of section 9.1. Eight legal descriptors then take
+the ends of every range: ITERATIONS 16, LLR_WIDTH 4 and 8, LSB_SCALE 0 and
+63, four replicas of opposite full-scale values, mask 5 of period 32, a
+32-bit CRC, window 64 with a 64-couple prologue at N = 48, and N =
+MAX_COUPLES.
+
+spec_record_stop draws stimulus through the model until each case is
+reached: CRC met at half-iteration 1 (CRC and either rule), CRC met first
+at the last half-iteration, a 32-bit CRC never met, stability with one
+iteration met and not met at half-iteration 2, stability met first at the
+last half-iteration with the CRC still reported, early stop off with a
+passing CRC, sixteen iterations (HALF_ITERS 32), and a profile whose
+circulation row is marked valid but rotated, which must set ENC_END_ERR.
+For every job the test rebuilds HALF_ITERS, the status, CRC_CHECKED,
+CRC_PASS and CRC_VALUE from the decisions of each half-iteration and the
+CRC of decoder section 7.1, and CHAN_ERRORS by unpacking the LLR streams
+from memory as section 7.1 of the interface lays them out and forming the
+channel values of decoder section 3.1.
+
+spec_out_layout decodes each stimulus twice, at mother rate and
+punctured, at N = 48, 62, 64, 65, 127, 128 and 1,023. Masks 3 to 5 of
+each profile are drawn so that the punctured stream ends exactly on a beat
+and one value past and short of it. The decision and re-encoded images
+of interface section 7 are built from the final decisions and the
+re-encoded bits, compared with the model's output bytes and then with
+memory, byte for byte over the whole last beat, and the punctured image
+must equal the mother-rate image with the untransmitted positions taken
+out.
+
+spec_wdog_waits times a short job with a fast memory and then sets the
+limit 800 cycles above that time. With LLR reads or write responses slower
+than the limit the job ends with TIMEOUT, and with a limit above the slow
+path it ends with its own status although the descriptor fetch was as
+slow, because the count starts at dispatch. On a long job, a limit
+written at half the decode below the count kept so far gives TIMEOUT. A
+limit written at half the decode of a job whose count was held at 0 lets
+it finish, and 0 written at a quarter of the decode holds the count below
+a limit that the job's whole time exceeds.
+
+spec_abort_race runs one job at a time on ring 1 with a fixed memory
+latency and the consumer held off, finds the cycle of its record write and
+then writes CTRL.ABORT at offsets from 200 cycles before it to 20 after,
+in steps of 10 and then in every cycle of the step where the outcome
+turns. The same sweep runs against a job that the watchdog ends during
+decode. Every round must give one record, ABORTED up to one offset and the
+job's own record (OK or TIMEOUT) from there on, ABORT_DONE, a disabled
+ring and CONS at PROD. With the seed of the list the outcome turned 9
+cycles before the record write and 25 cycles before the TIMEOUT record
+write. Which cycle meets the watchdog expiry exactly cannot be told at the
+ports, so the tie itself is not checked.
+
+On copies of spec_record_stop and spec_out_layout whose CRC took B before
+A and whose decision image swapped A and B, both tests failed against the
+model before the block was checked. The five spec_ tests pass on the
+present RTL, each run alone as make test-top runs it, with the seed and
+cycle limit of the list.
+
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random
 test lets most clients leave gaps of 1 to 12 cycles in about half of its
@@ -416,12 +502,17 @@ The corner cases that the requirements name are covered by the tests below.
 Corner case                                    Test
 =============================================  ============================================
 N = 48 with a 64-couple prologue that wraps    core small (job dvb48_w64_lp64, window 64,
-more than once                                 prologue 64)
-Circulation entry invalid for N, rejected      reject (cause 5) and ctrl reject. A
-before any core is touched                     rejected job that a core takes at dispatch
-                                               fails the test.
-Full-scale replicas of opposite sign           tb_derm (opposite_full, opposite_w4)
-Fully punctured positions                      tb_derm (punctured_phase, nothing_sent)
+more than once                                 prologue 64), spec_valid_pairs (the same
+                                               profile at the top level, sixteen
+                                               iterations)
+Circulation entry invalid for N, rejected      reject (cause 5), ctrl reject and
+before any core is touched                     spec_valid_pairs (beside every other
+                                               cause). A rejected job that a core takes
+                                               at dispatch fails the test.
+Full-scale replicas of opposite sign           tb_derm (opposite_full, opposite_w4),
+                                               spec_valid_pairs (four 8-bit replicas)
+Fully punctured positions                      tb_derm (punctured_phase, nothing_sent),
+                                               spec_out_layout
 A mask that transmits nothing for the whole    zero_llr, tb_derm (nothing_sent)
 job, so every LLR stream has zero beats
 Abort mid-decode while the successor job       abort, which fails unless the core monitor
@@ -431,9 +522,12 @@ sits in the core's other buffer half           counts such an abort with the suc
                                                long job, and core abort_window, which
                                                sweeps the abort cycle (section 3).
 Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first),
-                                               and early_stop for the stability rule
-No convergence by the last half-iteration      core crc (crc_not_converged) and core small
-                                               (stable_not_converged)
+                                               early_stop for the stability rule, and
+                                               spec_record_stop
+No convergence by the last half-iteration      core crc (crc_not_converged), core small
+                                               (stable_not_converged) and
+                                               spec_record_stop, which also stops at the
+                                               last half-iteration with OK
 =============================================  ============================================
 
 The core monitor hands every job that a core takes at dispatch to the

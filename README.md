@@ -151,7 +151,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +164.8 ps, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 33 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
 | seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 0054a79 | 2,900 of 2,900 runs pass (ctrl addrend was added to the sweep after this run) | | `make regress` |
-| gate-level top-level tests, two-core netlist, Verilator | 53 of 53 pass, 688,752 extrinsic writes checked (zero_llr was added to the test list after this run) | | `make gl-top` |
+| gate-level top-level tests, two-core netlist, Verilator | 53 of 53 pass, 688,752 extrinsic writes checked (zero_llr and the five spec_ tests were added to the test list after this run) | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 193 s to build and 632 s to run the 53 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,170 of 3,193), 98.7% branches (983 of 996), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
@@ -197,6 +197,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
 | stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory model's own draws and the unit testbenches, tb_ctrl among them. The four top-level seed cases keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
+| abort and watchdog in one cycle | doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job in the cycle its watchdog expires. The expiry cycle cannot be seen at the ports, so spec_abort_race sweeps the abort across it cycle by cycle and checks one record per job, ABORTED up to one offset and TIMEOUT after it, and ABORT_DONE, but not which offset is the tie |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
 | mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
