@@ -416,9 +416,9 @@ out.
 
 spec_wdog_waits times a short job with a fast memory and then sets the
 limit 800 cycles above that time. With LLR reads or write responses slower
-than the limit the job ends with TIMEOUT, and with a limit above the slow
-path it ends with its own status although the descriptor fetch was as
-slow, because the count starts at dispatch. On a long job, a limit
+than the limit the job ends with TIMEOUT. With slow reads and a limit above
+the slow path it ends with its own status, although the descriptor fetch
+was as slow, because the count starts at dispatch. On a long job, a limit
 written at half the decode below the count kept so far gives TIMEOUT. A
 limit written at half the decode of a job whose count was held at 0 lets
 it finish, and 0 written at a quarter of the decode holds the count below
@@ -426,12 +426,12 @@ a limit that the job's whole time exceeds.
 
 spec_abort_race runs one job at a time on ring 1 with a fixed memory
 latency and the consumer held off, finds the cycle of its record write and
-then writes CTRL.ABORT at offsets from 200 cycles before it to 20 after,
-in steps of 10 and then in every cycle of the step where the outcome
-turns. The same sweep runs against a job that the watchdog ends during
-decode. Every round must give one record, ABORTED up to one offset and the
-job's own record (OK or TIMEOUT) from there on, ABORT_DONE, a disabled
-ring and CONS at PROD. With the seed of the list the outcome turned 9
+then writes CTRL.ABORT at offsets from 200 cycles before it (300 against
+the watchdog) to 20 after, in steps of 10 and then in every cycle of the
+step where the outcome turns. The same sweep runs against a job that the
+watchdog ends during decode. Every round must give one record, ABORTED up
+to one offset and the job's own record (OK or TIMEOUT) from there on,
+ABORT_DONE, a disabled ring and CONS at PROD. With the seed of the list the outcome turned 9
 cycles before the record write and 25 cycles before the TIMEOUT record
 write. Which cycle meets the watchdog expiry exactly cannot be told at the
 ports, so the tie itself is not checked.
