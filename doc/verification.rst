@@ -432,7 +432,7 @@ All of these tests pass on the present RTL (make test-top). addr_stream_end
 failed before validation checked the end of every used stream, with the
 seven cases whose stream starts below 2^ADDR_WIDTH decoded with status OK.
 
-The spec_ tests take their expected values from the interface and decoder
+The five spec tests take their expected values from the interface and decoder
 specifications and hold the model to them before the block is checked.
 spec_valid_pairs gives each descriptor two validation causes, for every
 pair of the eleven, and three at once for every triple of the six causes
@@ -496,7 +496,7 @@ ports, so the tie itself is not checked.
 
 On copies of spec_record_stop and spec_out_layout whose CRC took B before
 A and whose decision image swapped A and B, both tests failed against the
-model before the block was checked. The five spec_ tests pass on the
+model before the block was checked. The five spec tests pass on the
 present RTL, each run alone as make test-top runs it, with the seed and
 cycle limit of the list.
 
