@@ -206,7 +206,7 @@ run_row() {
 
 order() {
   case $1 in
-    test-core | test-top | test-mutkill-top) echo 0 ;;
+    test-core | test-top) echo 0 ;;
     test-siso | test-dma) echo 1 ;;
     *) echo 2 ;;
   esac

@@ -16,8 +16,7 @@ pid=$!
 
 # A report of ERROR or FAIL ends the run, because the testbench itself can
 # wait without a cycle bound after a hung case, or run on to its watchdog
-# after the first error. The top-level testbench puts the cycle in brackets
-# ahead of the report.
+# after the first error. A report may start with the cycle in brackets.
 while kill -0 "$pid" 2> /dev/null; do
   if grep -qE "$report" "$log"; then
     kill "$pid" 2> /dev/null

@@ -14,13 +14,22 @@ package tb_pkg;
   // ==========================================================================
 
   int unsigned error_count;
+  int unsigned error_limit = 1;
+  event        error_limit_reached;
   longint      now_cycle;
   bit          reset_expected;
   bit          verbose;
 
-  function automatic void tb_error(string msg);
+  // tb_top ends the test on this event, so a design stuck in reset fails
+  // at its first error instead of at the cycle watchdog
+  function automatic void tb_count_error();
     error_count++;
+    if (error_limit != 0 && error_count == error_limit) ->error_limit_reached;
+  endfunction
+
+  function automatic void tb_error(string msg);
     $display("[%0d] ERROR: %s", now_cycle, msg);
+    tb_count_error();
   endfunction
 
   function automatic void tb_info(string msg);

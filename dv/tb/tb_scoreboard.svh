@@ -123,7 +123,7 @@ class tb_scoreboard;
   function void mismatch(string msg);
     mismatch_reports++;
     if (mismatch_reports <= 10) tb_error(msg);
-    else error_count++;
+    else tb_count_error();
   endfunction
 
   function void ext_write(int core, int unsigned tag, int half_iter, int addr, int data);

@@ -186,6 +186,33 @@ module tb_top
   tb_tests_rules tests;
   string      test_name;
 
+  // counts, PASS or FAIL line and exit status
+  function automatic void end_test();
+    tb_info($sformatf({"%0d records, %0d extrinsic and %0d decision writes checked,",
+                       " peak %0d reads and %0d writes outstanding, %0d write beats before",
+                       " their address"}, env.sb.records, env.sb.ext_checked, env.sb.dec_checked,
+                      mem.rd_peak, mem.wr_peak, mem.w_early));
+    tb_info($sformatf({"%0d job starts checked, %0d aborts of a decoding half beside a waiting",
+                       " successor, %0d with the successor kept"}, env.sb.starts,
+                      env.sb.successor_aborts, env.sb.successor_kept));
+    if (error_count == 0) begin
+      $display("PASS: %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL: %s with %0d errors", test_name, error_count);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  // The stop runs in a process of its own, because a fork in the test
+  // sequence would take two draws from the test stream.
+  initial begin
+    if (!$value$plusargs("ERROR_LIMIT=%d", error_limit)) error_limit = 1;
+    @(error_limit_reached);
+    tb_info($sformatf("stopped at error %0d, +ERROR_LIMIT=%0d", error_count, error_limit));
+    end_test();
+  end
+
   initial begin
     tb_seed_process("test");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -208,21 +235,7 @@ module tb_top
 
     tb_info($sformatf("test %s, %0d cores, %0d couples", test_name, NUM_CORES, MAX_COUPLES));
     tests.run(test_name);
-
-    tb_info($sformatf({"%0d records, %0d extrinsic and %0d decision writes checked,",
-                       " peak %0d reads and %0d writes outstanding, %0d write beats before",
-                       " their address"}, env.sb.records, env.sb.ext_checked, env.sb.dec_checked,
-                      mem.rd_peak, mem.wr_peak, mem.w_early));
-    tb_info($sformatf({"%0d job starts checked, %0d aborts of a decoding half beside a waiting",
-                       " successor, %0d with the successor kept"}, env.sb.starts,
-                      env.sb.successor_aborts, env.sb.successor_kept));
-    if (error_count == 0) begin
-      $display("PASS: %s", test_name);
-      $finish;
-    end else begin
-      $display("FAIL: %s with %0d errors", test_name, error_count);
-      $fatal(1, "test failed");
-    end
+    end_test();
   end
 
 endmodule
