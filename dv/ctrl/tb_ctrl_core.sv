@@ -4,6 +4,7 @@
 
 module tb_ctrl_core
   import alc_pkg::*;
+  import tb_ctrl_stream_pkg::*;
 (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -25,7 +26,7 @@ module tb_ctrl_core
   longint unsigned half_due [2];
   int unsigned     order [$];
   longint unsigned cycle;
-
+  stream_c         stream = new($sformatf("%m"));
 
   // expected record of a finished stub job
   function automatic alc_record_t make_record(alc_job_ctx_t ctx, bit aborted);
@@ -70,7 +71,7 @@ module tb_ctrl_core
         half = half_used[0] ? 1 : 0;
         half_used[half] = 1;
         half_ctx[half]  = disp_ctx_i;
-        half_due[half]  = cycle + delay_i + $urandom_range(delay_i / 2);
+        half_due[half]  = cycle + delay_i + stream.range(delay_i / 2);
         order.push_back(half);
       end
 

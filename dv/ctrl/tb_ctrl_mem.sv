@@ -4,6 +4,7 @@
 
 module tb_ctrl_mem
   import alc_pkg::*;
+  import tb_ctrl_stream_pkg::*;
 (
   input  logic         clk_i,
   input  logic         rst_ni,
@@ -49,6 +50,10 @@ module tb_ctrl_mem
   int unsigned     ready_percent = 70;
   int unsigned     max_reads_seen;
   int unsigned     reads_in_flight;
+
+  // one stream per side, so read timing does not move write timing
+  stream_c         rd_stream = new("mem rd");
+  stream_c         wr_stream = new("mem wr");
 
   // ==========================================================================
   // Software access
@@ -100,14 +105,14 @@ module tb_ctrl_mem
         burst_t burst;
         burst.addr  = rd_req_i.addr;
         burst.beats = int'(rd_req_i.len) + 1;
-        burst.due   = cycle + 2 + $urandom_range(max_latency);
+        burst.due   = cycle + 2 + rd_stream.range(max_latency);
         rd_queue.push_back(burst);
         reads_in_flight++;
         if (reads_in_flight > max_reads_seen) begin
           max_reads_seen = reads_in_flight;
         end
       end
-      rd_req_ready_o <= ($urandom_range(99) < ready_percent);
+      rd_req_ready_o <= (rd_stream.range(99) < ready_percent);
 
       begin
         bit consumed;
@@ -122,7 +127,7 @@ module tb_ctrl_mem
           rd_valid_o <= 1'b0;
         end
         if ((!rd_valid_o || consumed) && (rd_queue.size() > 0) && (rd_queue[0].due <= cycle) &&
-            ($urandom_range(99) < ready_percent)) begin
+            (rd_stream.range(99) < ready_percent)) begin
           longint unsigned addr;
           addr = rd_queue[0].addr + 16 * rd_beat_index;
           rd_valid_o     <= 1'b1;
@@ -159,7 +164,7 @@ module tb_ctrl_mem
         burst.due   = 0;
         wr_queue.push_back(burst);
       end
-      wr_req_ready_o <= ($urandom_range(99) < ready_percent);
+      wr_req_ready_o <= (wr_stream.range(99) < ready_percent);
 
       if (wr_valid_i && wr_ready_o) begin
         longint unsigned addr;
@@ -181,7 +186,7 @@ module tb_ctrl_mem
         end
         if (wr_beat_index == wr_queue[0].beats) begin
           resp_t resp;
-          resp.due = cycle + 2 + rsp_delay + $urandom_range(max_latency);
+          resp.due = cycle + 2 + rsp_delay + wr_stream.range(max_latency);
           resp.err = wr_burst_err;
           rsp_queue.push_back(resp);
           void'(wr_queue.pop_front());
@@ -189,7 +194,7 @@ module tb_ctrl_mem
           wr_burst_err  = 0;
         end
       end
-      wr_ready_o <= ($urandom_range(99) < ready_percent);
+      wr_ready_o <= (wr_stream.range(99) < ready_percent);
 
       wr_rsp_valid_o <= 1'b0;
       wr_rsp_err_o   <= 1'b0;

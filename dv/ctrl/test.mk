@@ -4,6 +4,11 @@
 
 # Seed cases of make regress: name, test and seed. A case listed as
 # ctrl/NAME in the known failures does not fail the target.
+#
+# prio_seed1079 no longer replays the run it was kept for, in which no ring 0
+# job overtook a waiting ring 3 job. Each process of tb_ctrl now draws from a
+# stream of its own, so the seed gives other jobs and core lengths, and the
+# stalled phase of prio no longer waits for that case.
 CTRL_SEED_CASES := prio_seed1079:prio:1079
 
 # Folder, tests and sources of tb_ctrl. coverage builds the same sources.
@@ -12,7 +17,7 @@ CTRL_TESTS = regs ring0 reject addrend profswap cfull cwerr descerr abort abortd
 CTRL_RTL   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
   rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv rtl/alc_jobq_fetch.sv \
   rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv
-CTRL_TB    = dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
+CTRL_TB    = dv/ctrl/tb_ctrl_stream.sv dv/ctrl/tb_ctrl_axil_if.sv dv/ctrl/tb_ctrl_mem.sv \
   dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv
 
 .PHONY: build-ctrl test-ctrl
