@@ -43,11 +43,15 @@ dv/mutants/mutants.tsv, each applied to a copy of the RTL and run against
 the test named in its row.
 
 Every test runs on a fixed seed, prints a PASS or FAIL line and stops with a
-failure when its cycle watchdog expires. In the top-level testbench each
-long-running process draws from a random stream of its own, seeded from the
-test seed and the process's name, so that memory latency, backpressure and
-register polling do not move the jobs and profiles that a test draws
-(section 13).
+failure when its cycle watchdog expires. A top-level test also stops at its
+first error, prints its counts and the FAIL line, and exits with a failure,
+so a design that never leaves reset fails within a few cycles instead of at
+the watchdog. +ERROR_LIMIT=N lets a run go on to its Nth error for
+diagnosis, and +ERROR_LIMIT=0 runs it to its end. In the top-level
+testbench and in tb_ctrl each long-running process draws from a random
+stream of its own, seeded from the test seed and the process's name, so
+that memory latency, backpressure and register polling do not move the jobs
+and profiles that a test draws (section 13).
 
 2. Test targets
 ===============
@@ -628,8 +632,8 @@ The run was shortened in the ways below. None of them drops a check.
   directory. A copy differs from the work tree in one RTL line, so nearly
   every object file comes from the cache, whether make test or an earlier
   copy compiled it.
-* make mutants runs the rows of the slowest targets (test-core, test-top
-  and test-mutkill-top) first. A target that passed in make test, with no
+* make mutants runs the rows of the slowest targets (test-core and
+  test-top) first. A target that passed in make test, with no
   file of rtl, dv or the Makefile changed since, takes that pass as its
   baseline. Any other target is run once on an unchanged copy, as before.
 
@@ -870,11 +874,13 @@ alc_top.sv                413       20         0     2         2  test-top
 The 66 rows are 33 control and 33 datapath rows, and every file
 holds the rows that the rules require.
 
-Two targets exist for mutant rows alone. test-mutkill builds the slice
-testbenches of test-slice and stops each run at its first error.
-test-mutkill-top builds the 2-core testbench of test-top and runs its
-2-core tests in list order. Each run stops at its first error, and the
-target stops at the first failing test.
+One target exists for mutant rows alone. test-mutkill builds the slice
+testbenches of test-slice and stops each run at its first error. The rows
+of the top level name test-top, because every top-level test now stops at
+its first error itself. An earlier target, test-mutkill-top, ran the 2-core
+tests in the same way and stopped at the first failing test. It was
+removed, and rows 57, 74 and 75 were moved from it to test-top with their
+text unchanged.
 
 8.2 Waived rows
 ---------------
@@ -1038,7 +1044,12 @@ test-top from an empty cache and 95 s for test-mutkill-top after it. Rows
 their times are those of that run. Row 44 was run again alone, with
 bash dv/mutants/run.sh -j 1 44, after tb_dma gained write gaps, and its
 time is that of that run. The other test-dma rows (27, 45, 46 and 56) were
-run again in the same way after that change and are still killed.
+run again in the same way after that change and are still killed. Rows 57,
+74 and 75 were run again one at a time, with
+bash dv/mutants/run.sh -j 1 57 74 75, once they named test-top, and their
+times are those of that run. Each covers a copy and both top-level builds
+without a compiler cache, and the baseline of test-top on an unchanged copy
+passed every one of its 54 tests and the stream check in 403 s.
 
 ====  ===========================  ================  ========  ========  ========
 Row   Line                         Test              Status    Result    Time (s)
@@ -1059,7 +1070,7 @@ Row   Line                         Test              Status    Result    Time (s
 54    alc_ram_1r1w.sv:121          test-ram          enabled   killed          38
 55    alc_ram_1rw.sv:124           test-ram          enabled   killed          16
 56    alc_rr_arb.sv:32             test-dma          enabled   killed         110
-57    alc_rst_sync.sv:22           test-mutkill-top  enabled   killed          21
+57    alc_rst_sync.sv:22           test-top          enabled   killed         295
 58    alc_top.sv:136               test-top          enabled   killed         291
 59    alc_top.sv:131               test-top          enabled   killed         609
 60    alc_acs.sv:193               test-siso         waived    survived        13
@@ -1076,8 +1087,8 @@ Row   Line                         Test              Status    Result    Time (s
 71    alc_enc.sv:287               test-slice        enabled   killed         122
 72    alc_out.sv:398               test-slice        enabled   killed          64
 73    alc_out.sv:267               test-slice        enabled   killed          38
-74    alc_slice.sv:185             test-mutkill-top  enabled   killed         170
-75    alc_slice.sv:205             test-mutkill-top  enabled   killed         235
+74    alc_slice.sv:185             test-top          enabled   killed         344
+75    alc_slice.sv:205             test-top          enabled   killed         275
 76    alc_jobq_valid_ends.sv:135   test-ctrl         enabled   killed          12
 ====  ===========================  ================  ========  ========  ========
 
@@ -1096,7 +1107,9 @@ Three of the new rows needed more than the test of their area.
 * Row 57 holds the synchronized reset low for ever. Under test-top every
   test reported the missing handshakes from cycle 12 on but ran to its
   watchdog, and the target hit the 1,200 s wall-clock limit, which is no
-  kill. The row names test-mutkill-top, which stops at the first error.
+  kill. The row named test-mutkill-top, which stopped at the first error,
+  until every top-level test stopped at its first error itself. Under
+  test-top all 54 tests now fail at cycle 12.
 * Row 44 drops the client's wr_valid from the W push of alc_dma_wr, so a
   beat is taken in a gap of the client. It survived test-dma while every
   client of tb_dma sent its bursts without a gap. The write client port
@@ -1111,9 +1124,10 @@ the order alc_siso, alc_siso_acq, alc_siso_bound, alc_derm_sum,
 alc_derm_depuncture, alc_core, alc_core_crc, alc_core_fetch, alc_crc,
 alc_dma_rd, alc_enc, alc_out (two) and alc_slice (two), and row 76 from
 alc_jobq_valid_ends once it was split out. The two alc_slice
-rows name test-mutkill-top, the fail-fast form of the two-core top-level
-tests. They were committed before their first run and run with
-dv/mutants/run.sh -j 3 beside a layout run, which gave the times above.
+rows were first run under test-mutkill-top and now name test-top, where
+assertions of alc_slice fail in 14 tests (row 74) and in 54 tests
+(row 75). They were committed before their first run and run with
+dv/mutants/run.sh -j 3 beside a layout run.
 Row 64 enables the accumulator read of alc_derm_sum in every cycle of a
 later replica pass. The extra reads come in cycles whose read data is never
 used, so it survives test-slice.
@@ -1474,7 +1488,11 @@ The four top-level cases were found while every top-level process drew from
 one shared generator. Since the streams of section 13 they keep their seeds
 but draw other jobs, so they no longer replay the stimulus that failed.
 The unit cases are in CORE_SEED_CASES of dv/core/test.mk and
-CTRL_SEED_CASES of dv/ctrl/test.mk. The cases are listed below.
+CTRL_SEED_CASES of dv/ctrl/test.mk. prio_seed1079 was found while tb_ctrl
+drew from one shared generator. Since tb_ctrl has streams of its own it
+keeps its seed but draws other jobs and core lengths, and the stalled
+phase of prio no longer waits for the case it was kept for, so it no longer
+replays it. The cases are listed below.
 
 =====================  ===========  ==============================================
 Case                   Target       Result on the RTL of commit 06ca802
@@ -1504,19 +1522,55 @@ validated, so the two never waited side by side. The stub's random job
 lengths decide this. On the present RTL and the old test, seed 1079 passed
 and seeds 1001 and 1080 failed in the same way.
 
-prio now stalls the records of every core stub in its second phase. Ring 3
+prio stalls the records of every core stub in its second phase. Ring 3
 fills the eight halves and both wait places, ring 0 is fetched behind them,
-and single records are then let out one at a time, each followed by 500
-cycles (validation takes about 50). The first free half must take ring 3,
-the next six must take the ring 0 jobs, and the eighth must take the ring 3
-job that waited through them, which must have been fetched before every one
-of them. The order is checked on the dispatch port, and the count of the
-internal direct dispatch is kept as a second check. The bound of section 5.3
-of the interface specification (two higher-ring jobs after a descriptor's
-last beat) is reached in the first phase, so check_priority keeps it as
-written. With the direct path of alc_jobq and a_jobq_disp_lowest removed on
-a copy of the RTL, the stalled phase failed at its second release while
-check_priority held. On the present RTL prio passed on seeds 1000 to 1200.
+and single records are then let out one at a time. The first free half must
+take ring 3. Every other release but one must take ring 0, and the waiting
+ring 3 job must have been fetched before every ring 0 job that went ahead
+of it. The order is checked on the dispatch port, and the bound of section
+5.3 of the interface specification (two higher-ring jobs after a
+descriptor's last beat) is checked by check_priority on every dispatch.
+
+The test waits on port events, each with a cycle watchdog, and never for a
+fixed number of cycles. The events are listed below in the order of the
+phase.
+
+=================================  ==========================================
+Event                              Port
+=================================  ==========================================
+eight dispatches                   dispatch handshake of the core stubs
+tenth profile reference released   prof_drop of alc_jobq towards alc_csr
+first ring 0 descriptor read       last beat of the descriptor on the read
+                                   port of alc_jobq
+one dispatch after each release    dispatch handshake of the core stubs
+the validation that refills the    prof_drop of alc_jobq towards alc_csr
+freed wait place
+=================================  ==========================================
+
+Once the ring 0 descriptor has been read, no validation may have begun
+beyond the ten of ring 3, because two jobs wait. The first phase waits in
+the same way, for two references released under DISPATCH_HOLD and for the
+first ring 0 read, and then checks that no job was dispatched and no third
+validation began.
+
+No port shows when a validation ends. alc_jobq releases the profile
+reference after its last table read, and the end-address check then runs
+for about 20 more cycles before the verdict. A record let out on the
+release therefore finds the ring 0 job still in validation, and the waiting
+ring 3 job takes the half. The test accepts that job at any release after
+the first and reports where it went. On the present RTL it went at the
+second release on every seed from 1001 to 1100, so every ring 0 job of the
+phase is overtaken by two ring 3 jobs after its last beat, which is the
+bound, and no ring 0 job is dispatched ahead of a waiting ring 3 job. The
+earlier form of the test let out a record only every 500 cycles, reached
+that case six times per run and required it. With the direct path of
+alc_jobq and a_jobq_disp_lowest removed on a copy of the RTL, that form
+failed at its second release while check_priority held. The present form
+was not run on such a copy. It does not reach the case, so it is not
+expected to fail there.
+
+With the event waits and the streams of section 13, all 13 tb_ctrl tests
+passed on seeds 1001 to 1100 (1,300 runs).
 
 Both tb_core failures were faults of alc_core_ctrl. In abort_seed1062 the
 abort came just after the decoder 1 pass had started the permutation for
@@ -1584,8 +1638,8 @@ Every run passed. It did not yet hold ctrl addrend, which the sweep lists
 since, nor tb_core abort_window and abort_window_crc, whose sweeps are fixed
 windows and need no seeds.
 
-13. Random streams of the top-level testbench
-=============================================
+13. Random streams of the testbenches
+=====================================
 
 In Verilator 5.052 a process that has no std::process object draws every
 $urandom, in any task or function it calls, from one generator per thread.
@@ -1659,8 +1713,8 @@ What it does not guarantee:
   next wait. Verilator leaves the new branch's process current until then,
   so these draws come from that branch's first state, which the parent's
   sequence fixes, and the branch seeds itself when it starts.
-* The unit testbenches. tb_ctrl, whose memory model and core stub share
-  one generator, is unchanged.
+* The unit testbenches other than tb_ctrl, whose streams are described at
+  the end of this section.
 * Another simulator. On another Verilator version the seeding holds as far
   as the stream check below shows.
 
@@ -1718,3 +1772,43 @@ latency runs are unchanged (10,811, 10,898, 10,863 and 11,195 cycles).
 make coverage hit every cover point (24 of 24, 75 of 75 bins), with 99.3%
 of lines and 98.7% of branches, and the six mutant rows that top-level
 tests kill (52, 57, 58, 59, 74 and 75) were killed again.
+
+tb_ctrl seeds its processes in the same way, with the FNV-1a hash of
+dv/ctrl/tb_ctrl_stream.sv. Its memory model and core stubs draw in always
+blocks, which cannot be seeded once at their start, so each of them draws
+from an object stream (stream_c, reached through randomize()). The streams
+are listed below.
+
+=========================  ===========================  ========================================
+Name                       Process                      What it draws
+=========================  ===========================  ========================================
+test                       the initial block of         descriptor fields and job sizes
+                           tb_ctrl, which runs the
+                           test sequence
+mem rd                     read side of tb_ctrl_mem     request ready, read latency, beat gaps
+mem wr                     write side of tb_ctrl_mem    request and data ready, response latency
+tb_ctrl.g_core[C].u_core   core stub C                  the length of each job
+=========================  ===========================  ========================================
+
+The AXI4-Lite driver of tb_ctrl draws nothing and makes no nonblocking
+assignment, and every loop of the test sequence that draws runs a fixed
+number of times, so the draws of the test sequence depend only on the seed.
+The draws of the memory model and the core stubs follow the design's timing
+by nature, as in the top level. Every tb_ctrl stimulus changed with the
+streams, so prio_seed1079 (section 12) no longer replays its run.
+
+This was checked on copies of tb_ctrl whose memory model was given 55
+instead of 70 percent ready, with a line printed for every submitted
+descriptor, on seed 7 of ring0, reject, cfull, abort, profswap and prio.
+The changed ready moves the design's timing in four of the six tests.
+
+==========  ===============================  ===============================
+Test        Lines that differ, old seeding   Lines that differ, new seeding
+==========  ===============================  ===============================
+ring0       37 of 40                         0 of 40
+reject      0 of 52                          0 of 52
+cfull       0 of 10                          0 of 10
+abort       2 of 16                          0 of 16
+profswap    29 of 42                         0 of 42
+prio        71 of 82                         0 of 82
+==========  ===============================  ===============================

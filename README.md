@@ -196,13 +196,12 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
-| stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory model's own draws and the unit testbenches, tb_ctrl among them. The four top-level seed cases keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
+| stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. tb_ctrl does the same for its test sequence, the read and write sides of its memory model and each core stub. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory models' own draws and the other unit testbenches. The four top-level seed cases and prio_seed1079 of tb_ctrl keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
 | mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
-| testbench runs on after an error | a top-level test keeps running after its first error until its cycle watchdog, so a design stuck in reset costs every test its full cycle limit. test-mutkill-top stops at the first error and is used for the top-level mutant rows that need it |
 | abort windows seen through assertions | core abort_window and abort_window_crc sweep the abort cycle of a half over fixed windows around the end of each kind of half-iteration and around the free of an aborted half (doc/verification.rst section 3). On the RTL from before the two abort fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce, but the scoreboard sees wrong results only for the first and only in CRC mode, so a build without assertions would miss the second. The window after the last step of a decoder-1 pass is placed by the step count of doc/units.rst section 6, not by a port event |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
-| priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
+| priority test timing | the stalled phase of tb_ctrl prio waits on dispatches, profile reference releases and descriptor reads, each with a cycle watchdog, instead of a fixed 500 cycles per step. No port shows when a validation ends, because alc_jobq releases the profile reference about 20 cycles before its verdict, so a record let out on that event finds the ring 0 job still in validation and the waiting ring 3 job takes the half. doc/units.rst section 3 places the release after the last table read, as the RTL does, but doc/interface.rst section 5.5 places it at the end of validation. prio therefore accepts the ring 3 job at any release after the first, and on the present RTL no longer reaches a ring 0 job dispatched ahead of a waiting ring 3 job (the direct dispatch of alc_jobq), which the fixed wait reached. The bound of two higher-ring dispatches after a descriptor's last beat is still reached and checked on every dispatch, in simulation only, not proved |
 | three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
