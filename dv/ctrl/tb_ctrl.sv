@@ -593,7 +593,6 @@ module tb_ctrl;
   longint unsigned                        fetch_cycle [int unsigned];
   logic            [ALC_DESC_BEATS-1:0][ALC_DATA_W-1:0] fetch_beats;
   int unsigned                            fetch_beat;
-  int unsigned                            fetch_count [ALC_NUM_RINGS];
   int unsigned                            prio_checked;
   int unsigned                            prio_worst;
 
@@ -617,10 +616,7 @@ module tb_ctrl;
       if (rd_beat.last) begin
         alc_desc_t desc;
         desc = alc_desc_t'(fetch_beats);
-        if (!rd_beat.err) begin
-          fetch_cycle[desc.tag] = cycle;
-          if (sent_ring.exists(desc.tag)) fetch_count[sent_ring[desc.tag]]++;
-        end
+        if (!rd_beat.err) fetch_cycle[desc.tag] = cycle;
         fetch_beat = 0;
       end
     end
@@ -663,10 +659,6 @@ module tb_ctrl;
   int unsigned                 prof_refs_at_disable [8];
   logic [ALC_NUM_PROFILES-1:0] prof_enabled_last;
 
-  // references taken and released over the whole test
-  int unsigned                 ref_takes_total;
-  int unsigned                 ref_drops_total;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       prof_refs         = '{default: 0};
@@ -678,12 +670,10 @@ module tb_ctrl;
         end
       end
       if (prof_take) begin
-        ref_takes_total++;
         prof_takes[prof_take_idx]++;
         prof_refs[prof_take_idx]++;
       end
       if (prof_drop) begin
-        ref_drops_total++;
         prof_refs[prof_drop_idx]--;
       end
       prof_enabled_last = prof_enabled;
@@ -897,27 +887,6 @@ module tb_ctrl;
     end
     check(disp_ring_log.size() >= count, $sformatf("%0d dispatches, expected %0d",
                                                    disp_ring_log.size(), count));
-  endtask
-
-  task automatic wait_validations(int unsigned count, int unsigned max_cycles = 20000);
-    longint unsigned start;
-    start = cycle;
-    while (ref_drops_total < count && cycle - start < max_cycles) begin
-      wait_cycles(1);
-    end
-    check(ref_drops_total >= count, $sformatf("%0d validations ended, expected %0d",
-                                              ref_drops_total, count));
-  endtask
-
-  task automatic wait_fetches(int unsigned ring, int unsigned count,
-                              int unsigned max_cycles = 20000);
-    longint unsigned start;
-    start = cycle;
-    while (fetch_count[ring] < count && cycle - start < max_cycles) begin
-      wait_cycles(1);
-    end
-    check(fetch_count[ring] >= count, $sformatf("ring %0d: %0d descriptors read, expected %0d",
-                                                ring, fetch_count[ring], count));
   endtask
 
   // Let exactly one record out of a stalled core. The stall is set again at

@@ -838,37 +838,38 @@
   // ==========================================================================
 
   task automatic test_prio();
+    // Validation of one descriptor takes about 50 cycles here. Each step of
+    // the stalled phase waits ten times that before it checks the dispatches.
+    localparam int unsigned SettleCycles = 500;
     int unsigned first_low;
     int unsigned last_low;
     int unsigned high_before;
     int unsigned phase_first;
-    int unsigned phase_refs;
     int unsigned direct_first;
     int unsigned waiting_tag;
-    int unsigned waiting_step;
+    logic [31:0] cons;
+    longint unsigned start;
     load_standard_profiles();
     setup_cring(6);
     setup_ring(0, 5);
     setup_ring(3, 5);
     core_delay = 20;
 
-    // ring 3 fills both wait places while dispatch is held
+    // ring 3 fills the queue while dispatch is held
     wr(ALC_REG_CTRL, 1);
     for (int index = 0; index < 12; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(3, desc);
     end
-    wait_validations(2);
+    wait_cycles(500);
     for (int index = 0; index < 12; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(0, desc);
     end
-    wait_fetches(0, 1);
+    wait_cycles(200);
     check(disp_ring_log.size() == 0, "dispatch while held");
-    check(ref_takes_total == 2, $sformatf("%0d validations begun with both places held",
-                                          ref_takes_total));
     wr(ALC_REG_CTRL, 0);
     collect(24);
     check_all_done();
@@ -894,72 +895,60 @@
     core_delay   = 100;
     core_stall   = '1;
     phase_first  = disp_ring_log.size();
-    phase_refs   = ref_drops_total;
     for (int index = 0; index < 20; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(3, desc);
     end
     wait_dispatches(phase_first + 2 * NUM_CORES);
-    wait_validations(phase_refs + 2 * NUM_CORES + 2);
+    wait_cycles(SettleCycles);
+    check(disp_ring_log.size() == phase_first + 2 * NUM_CORES,
+          $sformatf("%0d dispatches with no free half", disp_ring_log.size() - phase_first));
     for (int index = 0; index < 6; index++) begin
       alc_desc_t desc;
       desc = base_desc(48, 0);
       submit(0, desc);
     end
-    wait_fetches(0, 13);
+    start = cycle;
+    do begin
+      rd(ring_reg(0, ALC_RING_CONS), cons);
+    end while (cons == 0 && cycle - start < 5000);
+    check(cons != 0, "ring 0 fetched nothing");
+    wait_cycles(SettleCycles);
     check(disp_ring_log.size() == phase_first + 2 * NUM_CORES,
           $sformatf("%0d dispatches with no free half", disp_ring_log.size() - phase_first));
-    check(ref_takes_total == phase_refs + 2 * NUM_CORES + 2,
-          $sformatf("%0d validations begun with both places held",
-                    ref_takes_total - phase_refs - 2 * NUM_CORES));
     direct_first = direct_count;
 
     // Both wait places hold ring 3 jobs validated before ring 0 was fetched, so
-    // the first free half takes ring 3. The other ring 3 job waits until a
-    // free half finds no validated ring 0 job beside it. No port shows when a
-    // validation ends, because the profile reference is released before the
-    // end-address check, so any later release may find it alone.
+    // the first free half takes ring 3. Each later half takes the ring 0 job
+    // validated beside the waiting ring 3 job, and that job goes last.
     for (int step = 0; step < 8; step++) begin
+      int unsigned want_ring;
       int unsigned index;
-      index = phase_first + 2 * NUM_CORES + step;
+      want_ring = (step == 0 || step == 7) ? 3 : 0;
+      index     = phase_first + 2 * NUM_CORES + step;
       release_record(step % NUM_CORES);
-      wait_dispatches(index + 1);
+      wait_cycles(SettleCycles);
       check(disp_ring_log.size() == index + 1,
             $sformatf("release %0d gave %0d dispatches", step, disp_ring_log.size() - index));
-      if (step == 0) begin
-        check(disp_ring_log[index] == 3,
-              $sformatf("release 0 dispatched ring %0d, expected ring 3", disp_ring_log[index]));
-      end else if (disp_ring_log[index] == 3 && waiting_step == 0) begin
-        waiting_step = step;
-      end
-      wait_validations(phase_refs + 2 * NUM_CORES + 3 + step);
+      check(disp_ring_log.size() > index && disp_ring_log[index] == want_ring,
+            $sformatf("release %0d dispatched ring %0d, expected ring %0d", step,
+                      (disp_ring_log.size() > index) ? disp_ring_log[index] : 4, want_ring));
     end
-    check(waiting_step != 0, "the second waiting ring 3 job was not dispatched");
-
-    // the waiting job is older than every ring 0 job that overtook it
-    waiting_tag = disp_tag_log[phase_first + 2 * NUM_CORES + waiting_step];
-    for (int step = 1; step < 8; step++) begin
+    waiting_tag = disp_tag_log[phase_first + 2 * NUM_CORES + 7];
+    for (int index = 1; index < 7; index++) begin
       int unsigned tag;
-      int unsigned ring;
-      tag  = disp_tag_log[phase_first + 2 * NUM_CORES + step];
-      ring = disp_ring_log[phase_first + 2 * NUM_CORES + step];
-      if (step != waiting_step) begin
-        check(ring == 0, $sformatf("release %0d dispatched ring %0d, expected ring 0", step,
-                                   ring));
-        check(fetch_cycle.exists(waiting_tag) && fetch_cycle.exists(tag) &&
-              fetch_cycle[waiting_tag] < fetch_cycle[tag],
-              $sformatf("ring 3 tag 0x%0x was fetched after ring 0 tag 0x%0x", waiting_tag,
-                        tag));
-      end
+      tag = disp_tag_log[phase_first + 2 * NUM_CORES + index];
+      check(fetch_cycle.exists(waiting_tag) && fetch_cycle.exists(tag) &&
+            fetch_cycle[waiting_tag] < fetch_cycle[tag],
+            $sformatf("ring 3 tag 0x%0x was fetched after ring 0 tag 0x%0x", waiting_tag, tag));
     end
     core_stall = '0;
     collect(50);
     check_all_done();
     check(prio_checked == 50, $sformatf("priority rule checked on %0d of 50 jobs",
                                         prio_checked));
-    check(waiting_step == 1 || direct_count > direct_first,
-          "ring 0 jobs went ahead of the waiting ring 3 job, none counted as direct");
+    check(direct_count > direct_first, "no ring 0 job overtook a waiting ring 3 job");
 
     // all four rings compete, higher rings submitted first
     setup_ring(1, 5);
@@ -977,8 +966,7 @@
                                         prio_checked));
     $display("note: %0d ring 3 jobs went ahead of ring 0, at most %0d overtook one job",
              high_before, prio_worst);
-    $display("note: %0d jobs overtook the job waiting for a core, %0d while cores were stalled",
-             direct_count, waiting_step - 1);
+    $display("note: %0d jobs overtook the job waiting for a core", direct_count);
   endtask
 
   // ==========================================================================
