@@ -635,10 +635,11 @@ profile with PROFILE_DISABLED, and the tables unlock once REFS reaches zero.
 Offsets inside the block that are not listed return SLVERR.
 
 REFS counts the descriptors whose validation has taken the profile and is
-copying its tables into the job. The copy is complete, and the reference
-released, when validation ends, before the job waits for dispatch. Jobs that
+copying its tables into the job. The reference is released after the last
+table read of the validation, when the copy is complete. The verdict can
+follow some cycles later, and the job then waits for dispatch. Jobs that
 wait for dispatch or run in a core therefore hold no reference, and a table
-write after that point does not change them.
+write after the release does not change them.
 
 6. Descriptor
 =============

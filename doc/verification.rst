@@ -1772,53 +1772,25 @@ and seeds 1001 and 1080 failed in the same way.
 
 prio stalls the records of every core stub in its second phase. Ring 3
 fills the eight halves and both wait places, ring 0 is fetched behind them,
-and single records are then let out one at a time. The first free half must
-take ring 3. Every other release but one must take ring 0, and the waiting
-ring 3 job must have been fetched before every ring 0 job that went ahead
-of it. The order is checked on the dispatch port, and the bound of section
-5.3 of the interface specification (two higher-ring jobs after a
-descriptor's last beat) is checked by check_priority on every dispatch.
+and single records are then let out one at a time, each followed by 500
+cycles (validation takes about 50). The first free half must take ring 3,
+the next six must take the ring 0 jobs, and the eighth must take the ring 3
+job that waited through them, which must have been fetched before every one
+of them. The order is checked on the dispatch port, and the count of the
+internal direct dispatch is kept as a second check. The bound of section 5.3
+of the interface specification (two higher-ring jobs after a descriptor's
+last beat) is reached in the first phase, so check_priority keeps it as
+written. With the direct path of alc_jobq and a_jobq_disp_lowest removed on
+a copy of the RTL, the stalled phase failed at its second release while
+check_priority held.
 
-The test waits on port events, each with a cycle watchdog, and never for a
-fixed number of cycles. The events are listed below in the order of the
-phase.
-
-=================================  ==========================================
-Event                              Port
-=================================  ==========================================
-eight dispatches                   dispatch handshake of the core stubs
-tenth profile reference released   prof_drop of alc_jobq towards alc_csr
-first ring 0 descriptor read       last beat of the descriptor on the read
-                                   port of alc_jobq
-one dispatch after each release    dispatch handshake of the core stubs
-the validation that refills the    prof_drop of alc_jobq towards alc_csr
-freed wait place
-=================================  ==========================================
-
-Once the ring 0 descriptor has been read, no validation may have begun
-beyond the ten of ring 3, because two jobs wait. The first phase waits in
-the same way, for two references released under DISPATCH_HOLD and for the
-first ring 0 read, and then checks that no job was dispatched and no third
-validation began.
-
-No port shows when a validation ends. alc_jobq releases the profile
-reference after its last table read, and the end-address check then runs
-for about 20 more cycles before the verdict. A record let out on the
-release therefore finds the ring 0 job still in validation, and the waiting
-ring 3 job takes the half. The test accepts that job at any release after
-the first and reports where it went. On the present RTL it went at the
-second release on every seed from 1001 to 1100, so every ring 0 job of the
-phase is overtaken by two ring 3 jobs after its last beat, which is the
-bound, and no ring 0 job is dispatched ahead of a waiting ring 3 job. The
-earlier form of the test let out a record only every 500 cycles, reached
-that case six times per run and required it. With the direct path of
-alc_jobq and a_jobq_disp_lowest removed on a copy of the RTL, that form
-failed at its second release while check_priority held. The present form
-was not run on such a copy. It does not reach the case, so it is not
-expected to fail there.
-
-With the event waits and the streams of section 13, all 13 tb_ctrl tests
-passed on seeds 1001 to 1100 (1,300 runs).
+No port shows when a validation ends, because alc_jobq releases the profile
+reference after its last table read and the end-address check then runs
+for about 20 more cycles before the verdict. The fixed waits are kept for
+that reason. A form of the test that let out a record on each reference
+release found the ring 0 job still in validation every time, so the waiting
+ring 3 job always took the half and the direct dispatch of a ring 0 job
+ahead of it was never reached.
 
 Both tb_core failures were faults of alc_core_ctrl. In abort_seed1062 the
 abort came just after the decoder 1 pass had started the permutation for
@@ -2060,3 +2032,7 @@ abort       2 of 16                          0 of 16
 profswap    29 of 42                         0 of 42
 prio        71 of 82                         0 of 82
 ==========  ===============================  ===============================
+
+The prio lines were taken on a form of prio that waited on port events
+instead of its fixed 500-cycle steps (section 12). The two forms differ only
+in waits that draw nothing.

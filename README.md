@@ -205,5 +205,5 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort windows seen through assertions | core abort_window and abort_window_crc sweep the abort cycle of a half over fixed windows around the end of each kind of half-iteration and around the free of an aborted half (doc/verification.rst section 3). On the RTL from before the two abort fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce, but the scoreboard sees wrong results only for the first and only in CRC mode, so a build without assertions would miss the second. The window after the last step of a decoder-1 pass is placed by the step count of doc/units.rst section 6, not by a port event |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
-| priority test timing | the stalled phase of tb_ctrl prio waits on dispatches, profile reference releases and descriptor reads, each with a cycle watchdog, instead of a fixed 500 cycles per step. No port shows when a validation ends, because alc_jobq releases the profile reference about 20 cycles before its verdict, so a record let out on that event finds the ring 0 job still in validation and the waiting ring 3 job takes the half. doc/units.rst section 3 places the release after the last table read, as the RTL does, but doc/interface.rst section 5.5 places it at the end of validation. prio therefore accepts the ring 3 job at any release after the first, and on the present RTL no longer reaches a ring 0 job dispatched ahead of a waiting ring 3 job (the direct dispatch of alc_jobq), which the fixed wait reached. The bound of two higher-ring dispatches after a descriptor's last beat is still reached and checked on every dispatch, in simulation only, not proved |
+| priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. No port shows the end of a validation, and a form that waited on port events instead never reached a ring 0 job dispatched ahead of a waiting ring 3 job (doc/verification.rst section 12), so the fixed waits are kept. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
 | three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
