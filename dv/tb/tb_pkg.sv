@@ -88,6 +88,7 @@ package tb_pkg;
   `include "tb_tests.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_rules.svh"
+  `include "tb_tests_spec_regs.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;

@@ -183,7 +183,7 @@ module tb_top
   tb_axil_drv axil_drv;
   tb_axi_mem  mem;
   tb_env      env;
-  tb_tests_rules tests;
+  tb_tests_spec_regs tests;
   string      test_name;
 
   initial begin
