@@ -98,7 +98,10 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    regs_wdog, regs_small_rings, regs_doorbell,
                    regs_desc_halt, regs_reject_order, regs_reserved,
                    regs_index_wrap, regs_irq_latency, regs_abort_idle,
-                   dispatch_wait, addr_stream_end, axi_desc_err,
+                   regs_reset_values, regs_same_cycle, regs_wdog_live,
+                   regs_irq_mask, regs_ring_sizes, dispatch_wait,
+                   addr_stream_end, abort_hold_order,
+                   profile_refs_wait, axi_desc_err,
                    axi_llr_err, axi_wr_err, axi_cwerr_wrap,
                    axi_rings_large, axi_desc_drop, axi_cring_hold,
                    axi_abort_slow, axi_exokay, zero_llr
@@ -249,6 +252,25 @@ validation ends, waiting jobs keep the
 old tables
 Stream ends at the top of the address     addr_stream_end
 space, one beat past it and at it
+Reset value of every register at          regs_reset_values
+power-on and after traffic, bus outputs
+and irq_o low before the next edge when
+rst_ni falls, ready outputs rising at
+the third edge and requests held from
+the first cycle after reset
+Register writes in the event cycle:       regs_same_cycle
+IRQ_STATUS cleared as a bit is set,
+ERR_STATUS cleared as an error is
+captured, ring CTRL written as its abort
+ends
+WDOG_LIMIT raised, lowered and set to 0   regs_wdog_live
+while a job runs
+Each IRQ_ENABLE bit alone against every   regs_irq_mask
+IRQ_STATUS bit, each status bit cleared
+alone, ERR_STATUS and CWERR_SLOT writes
+that change nothing, RINGS_ACTIVE
+Ring PROD and completion CONS above       regs_ring_sizes
+2^SIZE at every SIZE from 1 to 15
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the
@@ -304,6 +326,74 @@ table word that the model shows to change the job's decode (OKAY), and
 clears the hold. The waiting job must decode as the model does with the old
 tables, descriptors of the profile after the disable get PROFILE_DISABLED,
 and a job after the profile is enabled again decodes with the new word.
+
+regs_reset_values starts from the power-on reset, with rst_ni low since
+time zero and every flop random, and reads every register that section 5
+of the interface specification gives a reset value. It then sets every
+writable register away from its reset value and raises every status it
+can: a halted ring, an error capture with OVERFLOW, a pending record write
+error with an abort held behind it, a decoding job and a validated job
+under DISPATCH_HOLD. rst_ni falls between clock edges, and one time step
+later every ready and valid output of both bus ports and irq_o must be low.
+rst_ni rises between clock edges as well, with a read of ID and a write of
+WDOG_LIMIT presented in the same step. The ready outputs must be low at the
+first three clock edges after the rise and high at the fourth, where the
+held requests must be taken. The map is then read again, no memory request
+may follow for 1,000 cycles, and the tables of the profiles that were
+enabled must take writes.
+
+regs_same_cycle places a register write so that its BVALID rises in the
+cycle of a block event (interface sections 5.2 and 10). The write is
+issued a number of cycles after the AW of the record write that causes the
+event, with the memory latency fixed, and a first trial at no delay gives
+the offset for the trials aimed at offsets -3 to 3. Each trial is checked
+against the offset that the AXI4 manager and AXI4-Lite ports show, and
+offset 0 must be reached. A write of 1 to RECORD and JOB_ERR leaves them set
+at offset 0 or below and clear above it. A write of 1 to ERR_STATUS.VALID,
+while VALID holds an older capture, leaves the new record captured with
+VALID set and OVERFLOW clear at offset 0 or below, and above it leaves VALID
+and OVERFLOW clear with the older capture. The ring CTRL case aborts ring
+3 while the record of its rejected descriptor waits in a disabled
+completion ring, and then enables that ring, so that the abort ends at
+t + 4 of the record's write response. A write of 0x1 to the ring's CTRL
+leaves it disabled at offset 0 or below and enabled above it. Each race
+therefore also fixes the cycle of the error capture and of the CTRL change
+to that of IRQ_STATUS. In the runs so far every race reached offsets -3 to
+3.
+
+regs_wdog_live runs jobs of 16 iterations at 1,024 couples, about 37,000
+cycles each, on one core, and takes the watchdog count as the cycles since
+the core monitor saw the dispatch. A limit raised from 5,000 to 9,000 at a
+count of 3,000 must expire at 9,000. A limit lowered to 6,000 at a count of
+8,000 must expire at once. A limit set to 0 at a count of 3,000, and to
+7,000 after 6,000 cycles, must expire 4,000 cycles later. The record's
+write response must come between 32 cycles before the expiry and 1,000
+cycles after it, which tells the count kept from a count restarted by the
+write. In the runs so far it came 31 to 134 cycles after the expiry.
+
+regs_irq_mask sets all eight IRQ_STATUS bits with IRQ_ENABLE clear and
+checks that irq_o stays low. It then enables each bit alone, and clears
+each status bit alone in a random order with every bit enabled, and irq_o
+must change in the cycle in which each write's BVALID rises. Writes of
+OVERFLOW, CODE and every bit but VALID leave ERR_STATUS as it was. Writes
+to CWERR_SLOT without bit 31, or with WSTRB[3] clear, leave the pending
+error, its slot, CWERR_TAG and the completion ring untouched, and a retry
+written with nothing pending writes no record. Rings 1 and 3 are aborted
+by a write of 0x2, and STATUS.RINGS_ACTIVE follows each ring enabled alone.
+
+regs_ring_sizes sets ring 2 and the completion ring to each SIZE from 1 to
+15. A PROD above 2^SIZE that equals CONS modulo 2^SIZE fetches nothing, and
+one that is one ahead fetches one descriptor. A completion CONS one ahead
+of PROD modulo 2^SIZE makes the ring full and holds the descriptor's
+record, and a CONS equal to PROD modulo 2^SIZE lets it out.
+
+The five tests above passed on the present RTL, each run on its own with
+its seed and cycle limit from dv/tb/tests.list and on three more seeds.
+On a copy of the testbench with one expected outcome of each of the first
+four reversed (RECORD and JOB_ERR, the capture and the ring CTRL at offset
+0, the ready outputs taken to rise at the second edge, the completion
+ring's STATUS reset value, the held watchdog count and irq_o for one
+enable), each of those four tests failed at every reversed check.
 
 addr_stream_end places each used stream in turn (each of four replicas,
 the last of two replicas, decisions of 1 and 16 beats, the codeword at
