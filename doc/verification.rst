@@ -361,6 +361,13 @@ therefore also fixes the cycle of the error capture and of the CTRL change
 to that of IRQ_STATUS. In the runs so far every race reached offsets -3 to
 3.
 
+The abort of an idle ring ends at t + 2 of its own write's BVALID, so the
+CTRL write that races it follows on the same port. regs_same_cycle sends
+the two writes with a gap of 0 to 5 cycles and BREADY held high. Two write
+responses came at least three cycles apart in the runs so far, so offset 0
+is out of reach. The test asks for offset 1 and checks that CTRL then ends
+enabled, which shows that the abort had ended by t + 2.
+
 regs_wdog_live runs jobs of 16 iterations at 1,024 couples, about 37,000
 cycles each, on one core, and takes the watchdog count as the cycles since
 the core monitor saw the dispatch. A limit raised from 5,000 to 9,000 at a

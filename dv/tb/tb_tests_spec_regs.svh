@@ -505,6 +505,85 @@ class tb_tests_spec_regs extends tb_tests_rules;
     if (!reached.exists(0)) tb_error($sformatf("%s: the write never met the event cycle", what));
   endtask
 
+  // Ring 1 CTRL written twice back to back, an abort of the idle ring and
+  // then 0x1, with the given gap between the two requests. With BREADY held
+  // high each response is valid for exactly the cycle of its handshake. The
+  // abort ends at t + 2 of the first response.
+  task race_idle_abort(input int gap, output longint delta);
+    logic [15:0] block;
+    logic [31:0] data;
+    longint      response[2];
+    int          seen;
+    int          waited;
+    delta = 1 << 30;
+    block = ring_reg(1, 0);
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h20);
+    env.axil.lock.get();
+    env.axil.vif.bready <= 1'b1;
+    seen = 0;
+    fork
+      begin
+        env.axil.send_aw(block + ALC_RING_CTRL);
+        env.axil.send_aw(block + ALC_RING_CTRL, gap);
+      end
+      begin
+        env.axil.send_w(32'h3);
+        env.axil.send_w(32'h1, 4'hF, gap);
+      end
+      begin
+        waited = 0;
+        while (seen < 2 && waited < 200) begin
+          @(posedge cif.clk_i);
+          waited++;
+          if (env.axil.vif.bvalid && env.axil.vif.bready) begin
+            if (env.axil.vif.bresp != 0) tb_error("ring CTRL write refused");
+            response[seen] = cif.cycle;
+            seen++;
+          end
+        end
+      end
+    join
+    env.axil.vif.bready <= 1'b0;
+    env.axil.lock.put();
+    if (seen < 2) begin
+      tb_error("two ring CTRL writes: responses missing");
+      return;
+    end
+    delta = response[1] - (response[0] + 2);
+    env.wait_cycles(8);
+    check_rise(response[0], 2, $sformatf("ABORT_DONE of idle ring 1, CTRL %0d after", delta));
+    env.axil.read(block + ALC_RING_CTRL, data);
+    if (data != ((delta <= 0) ? 32'h0 : 32'h1)) begin
+      tb_error($sformatf({"ring 1 CTRL written with 0x1 %0d cycles after its idle abort ends",
+                          " (responses at %0d and %0d) reads %h"}, delta, response[0],
+                         response[1], data));
+    end
+    env.axil.write(block + ALC_RING_CTRL, 32'h1);
+  endtask
+
+  // Two write responses of the register port come at least three cycles
+  // apart in the runs so far, so offset 0 is out of reach here and the
+  // sweep must reach offset 1, which shows that CTRL has changed by then.
+  task idle_abort_sweep();
+    longint delta;
+    int     reached[longint];
+    string  text;
+    for (int gap = 0; gap <= 5; gap++) begin
+      race_idle_abort(gap, delta);
+      if (delta > 1000) return;
+      reached[delta] = 1;
+    end
+    text = "";
+    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
+    tb_info($sformatf("ring CTRL written as its idle abort ends: write offsets reached%s", text));
+    if (!reached.exists(1)) begin
+      tb_error("ring CTRL written as its idle abort ends: no write one cycle after the end");
+    end
+  endtask
+
   task test_regs_same_cycle();
     program_dvb(0);
     stop_consumer();
@@ -516,6 +595,7 @@ class tb_tests_spec_regs extends tb_tests_rules;
     race_sweep(RACE_IRQ_CLEAR, "IRQ_STATUS cleared at the RECORD event");
     race_sweep(RACE_ERR_CLEAR, "ERR_STATUS cleared at an error capture");
     race_sweep(RACE_RING_CTRL, "ring CTRL written as its abort ends");
+    idle_abort_sweep();
     trace_run = 1'b0;
     restore_memory();
     env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);

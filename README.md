@@ -195,7 +195,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
-| register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. regs_same_cycle fixes the error capture and the ring CTRL change of an abort that ends after a record to the cycle of IRQ_STATUS, through writes that meet that cycle. The CTRL change of an abort that ends two cycles after its own write is not checked |
+| register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. regs_same_cycle fixes the error capture and the ring CTRL change of an abort that ends after a record to the cycle of IRQ_STATUS, through writes that meet that cycle. The CTRL change of an abort that ends two cycles after its own write is checked only from the cycle after it, because two write responses of the register port come at least three cycles apart |
 | stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory model's own draws and the unit testbenches, tb_ctrl among them. The four top-level seed cases keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
