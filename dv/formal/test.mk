@@ -6,7 +6,7 @@
 
 # The proofs run side by side, each with two engines, and are judged after
 # all have ended.
-FORMAL_PROOFS := fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq
+FORMAL_PROOFS := fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq csr
 
 # yosys-slang has no $onehot0, so the formal copy of the RTL spells it out
 # with an equivalent expression. Nothing else in the copy changes. The sby
@@ -34,7 +34,7 @@ formal:
 	    echo "FAIL formal $$p ($$(cat $$out/$$p.time 2>/dev/null) s)"; fail=1; \
 	  fi; \
 	done; \
-	for t in fifo rr_arb core_ctrl dma_rd dma_wr jobq; do \
+	for t in fifo rr_arb core_ctrl dma_rd dma_wr jobq csr; do \
 	  dma="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv"; \
 	  case $$t in \
 	    fifo) srcs="rtl/alc_fifo.sv";; \
@@ -44,6 +44,7 @@ formal:
 	    dma_wr) srcs="$$dma rtl/alc_dma_wr.sv";; \
 	    jobq) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_jobq_fetch.sv \
 	      rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv";; \
+	    csr) srcs="rtl/alc_pkg.sv rtl/alc_ram_1rw.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv";; \
 	  esac; \
 	  log=$$out/sim/$$t.log; \
 	  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
