@@ -55,6 +55,7 @@ module alc_fv_jobq
   input logic [NUM_CORES-1:0] core_done_i,
   input alc_status_e          core_status_i,
   input logic                 watch_i,
+  input logic                 prio_watch_i,
 
   // progress, for the simulation driver
   output logic [31:0] passed_o,
@@ -79,6 +80,7 @@ module alc_fv_jobq
   logic                               hold;
   logic                               cwerr_clear;
   alc_irq_event_t                     irq_event;
+  alc_err_event_t                     err_event;
   logic                               prof_rd_valid;
   logic           [ALC_PROFILE_W+6:0] prof_rd_addr;
   logic                               prof_data_valid;
@@ -121,9 +123,7 @@ module alc_fv_jobq
     .dispatch_hold_i     (hold),
     .cwerr_clear_i       (cwerr_clear),
     .irq_event_o         (irq_event),
-    // verilator lint_off PINCONNECTEMPTY
-    .err_event_o         (),
-    // verilator lint_on PINCONNECTEMPTY
+    .err_event_o         (err_event),
     .prof_rd_valid_o     (prof_rd_valid),
     .prof_rd_ready_i     (prof_rd_ready_i),
     .prof_rd_addr_o      (prof_rd_addr),
@@ -868,12 +868,240 @@ module alc_fv_jobq
   end
 
   // ==========================================================================
+  // Ring priority
+  // ==========================================================================
+
+  // A passed descriptor is followed by its buffer through the ring queue,
+  // then through validation and the held place until it is dispatched or
+  // completes without dispatch. Dispatches of higher rings in the cycles
+  // after its pass are counted. Every buffer, the validation stage and the
+  // held place carry a flag that marks a descriptor passed after the
+  // watched one. The flags are cleared when a watch starts, so the replay
+  // can watch one descriptor after another.
+  typedef enum logic [2:0] {
+    PRIO_IDLE,
+    PRIO_QUEUED,
+    PRIO_VALID,
+    PRIO_HELD
+  } prio_state_e;
+
+  prio_state_e            prio_state_q;
+  logic [ ALC_RING_W-1:0] prio_ring_q;
+  logic [BufferWidth-1:0] prio_index_q;
+  logic [            1:0] prio_count_q;
+  logic                   prio_first_q;
+  logic [ NumBuffers-1:0] young_q;
+  logic                   valid_young_q;
+  logic                   held_young_q;
+
+  logic                   prio_watching;
+  logic                   prio_start;
+  logic [BufferWidth-1:0] pass_index;
+  logic                   desc_take;
+  logic [BufferWidth-1:0] take_index;
+  logic                   validating;
+  logic                   job_move;
+  logic                   job_direct;
+  logic                   held_local;
+  logic                   rej_done;
+  logic                   own_dispatch;
+  logic                   other_dispatch;
+  logic                   dispatch_young;
+
+  assign prio_watching = (prio_state_q == PRIO_QUEUED) || (prio_state_q == PRIO_VALID) ||
+                         (prio_state_q == PRIO_HELD);
+  assign prio_start    = pass && prio_watch_i && (prio_state_q == PRIO_IDLE);
+  assign pass_index    = u_dut.u_fetch.order_head.index;
+  assign desc_take     = u_dut.u_fetch.take;
+  assign take_index    = u_dut.u_fetch.sel_index_q;
+  assign validating    = (u_dut.u_valid.state_q != 3'd0);
+  assign job_move      = u_dut.job_valid && u_dut.job_ready;
+  assign job_direct    = dispatch && u_dut.direct;
+  assign held_local    = u_dut.local_held && u_dut.local_ready;
+  assign rej_done      = u_dut.rej_valid && u_dut.rej_ready;
+
+  assign own_dispatch   = ((prio_state_q == PRIO_VALID) && job_direct) ||
+                          ((prio_state_q == PRIO_HELD) && dispatch && !u_dut.direct);
+  assign other_dispatch = prio_watching && dispatch && !own_dispatch &&
+                          (disp_ctx.ring > prio_ring_q);
+  assign dispatch_young = u_dut.direct ? valid_young_q : held_young_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_state_q <= PRIO_IDLE;
+      prio_ring_q  <= '0;
+      prio_index_q <= '0;
+      prio_count_q <= '0;
+      prio_first_q <= 1'b0;
+    end else begin
+      prio_first_q <= prio_start;
+      if (prio_start) begin
+        prio_count_q <= '0;
+      end else if (other_dispatch && (prio_count_q != '1)) begin
+        prio_count_q <= prio_count_q + 1'b1;
+      end
+
+      unique case (prio_state_q)
+        PRIO_IDLE: begin
+          if (prio_start) begin
+            prio_state_q <= PRIO_QUEUED;
+            prio_ring_q  <= pass_ring;
+            prio_index_q <= pass_index;
+          end
+        end
+        PRIO_QUEUED: begin
+          if (desc_take && (take_index == prio_index_q)) begin
+            prio_state_q <= PRIO_VALID;
+          end
+        end
+        PRIO_VALID: begin
+          if (rej_done || job_direct) begin
+            prio_state_q <= PRIO_IDLE;
+          end else if (job_move) begin
+            prio_state_q <= PRIO_HELD;
+          end
+        end
+        PRIO_HELD: begin
+          if (own_dispatch || held_local) begin
+            prio_state_q <= PRIO_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // passed-after flags, moved with the descriptor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      young_q       <= '0;
+      valid_young_q <= 1'b0;
+      held_young_q  <= 1'b0;
+    end else if (prio_start) begin
+      young_q       <= '0;
+      valid_young_q <= 1'b0;
+      held_young_q  <= 1'b0;
+    end else begin
+      if (pass) begin
+        young_q[pass_index] <= prio_watching;
+      end
+      if (desc_take) begin
+        valid_young_q <= young_q[take_index];
+      end
+      if (u_dut.job_valid && !u_dut.held_valid_q) begin
+        held_young_q <= valid_young_q;
+      end
+    end
+  end
+
+  `ALC_ASSERT(a_fv_prio_count, prio_count_q <= 2'd2)
+  `ALC_ASSERT(a_fv_prio_older, !(other_dispatch && dispatch_young))
+
+  // Induction invariants. A higher ring job that can still be dispatched
+  // ahead sits in the held place, in validation or, in the first cycle
+  // after the pass only, behind the registered pick, which still shows the
+  // queues of the pass cycle.
+  logic [ALC_NUM_RINGS-1:0] aborting;
+  logic                     queued_here;
+  logic                     held_ahead;
+  logic                     valid_ahead;
+  logic                     pick_ahead;
+  logic [              2:0] ahead;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      aborting[ring] = u_dut.ring_cfg_i[ring].abort_req;
+    end
+    queued_here = 1'b0;
+    for (int unsigned position = 0; position < NumBuffers; position++) begin
+      if (spot_valid[int'(prio_ring_q)*NumBuffers+position] &&
+          (queue_mem[prio_ring_q][position] == prio_index_q)) begin
+        queued_here = 1'b1;
+      end
+    end
+  end
+
+  assign held_ahead  = u_dut.held_valid_q && (u_dut.held_q.ring > prio_ring_q) &&
+                       !aborting[u_dut.held_q.ring];
+  assign valid_ahead = validating && (u_dut.u_valid.ctx_q.ring > prio_ring_q) &&
+                       !aborting[u_dut.u_valid.ctx_q.ring];
+  assign pick_ahead  = prio_first_q && !validating && u_dut.u_fetch.target_valid &&
+                       (u_dut.u_fetch.sel_ring_q > prio_ring_q) &&
+                       !aborting[u_dut.u_fetch.sel_ring_q];
+  assign ahead       = 3'(prio_count_q) + 3'(held_ahead) + 3'(valid_ahead) + 3'(pick_ahead);
+
+  `ALC_ASSERT(a_fv_prio_queued, (prio_state_q != PRIO_QUEUED) ||
+                                (queued_here && !young_q[prio_index_q] && (ahead <= 3'd2)))
+  `ALC_ASSERT(a_fv_prio_valid, (prio_state_q != PRIO_VALID) ||
+                               (validating && (u_dut.u_valid.ctx_q.ring == prio_ring_q) &&
+                                !valid_young_q && (3'(prio_count_q) + 3'(held_ahead) <= 3'd2)))
+  `ALC_ASSERT(a_fv_prio_held, (prio_state_q != PRIO_HELD) ||
+                              (u_dut.held_valid_q && (u_dut.held_q.ring == prio_ring_q) &&
+                               !held_young_q))
+  `ALC_ASSERT(a_fv_prio_first, !prio_first_q || (prio_state_q == PRIO_QUEUED))
+  `ALC_ASSERT(a_fv_prio_pick, (prio_state_q != PRIO_QUEUED) || !u_dut.u_fetch.target_valid ||
+                              (u_dut.u_fetch.sel_ring_q <= prio_ring_q) ||
+                              aborting[u_dut.u_fetch.sel_ring_q] ||
+                              (prio_first_q && !young_q[u_dut.u_fetch.sel_index_q]))
+  `ALC_ASSERT(a_fv_prio_young, !((prio_state_q == PRIO_QUEUED) || (prio_state_q == PRIO_VALID)) ||
+                               ((!(validating && valid_young_q) ||
+                                 (u_dut.u_valid.ctx_q.ring <= prio_ring_q) ||
+                                 aborting[u_dut.u_valid.ctx_q.ring]) &&
+                                (!(u_dut.held_valid_q && held_young_q) ||
+                                 (u_dut.held_q.ring <= prio_ring_q) ||
+                                 aborting[u_dut.held_q.ring])))
+
+  // ==========================================================================
+  // Event port
+  // ==========================================================================
+
+  // The register block sets IRQ_STATUS, the error capture and the ring CTRL
+  // from these events alone, and its own proof assumes this timing.
+  logic [ALC_NUM_RINGS-1:0] halted_q;
+  logic [   ALC_SLOT_W-1:0] cring_prod_q;
+  logic                     cring_clear_q;
+  logic [ALC_NUM_RINGS-1:0] halted;
+  logic [ALC_NUM_RINGS-1:0] abort_requested;
+
+  always_comb begin
+    for (int unsigned ring = 0; ring < ALC_NUM_RINGS; ring++) begin
+      halted[ring]          = ring_stat[ring].halted;
+      abort_requested[ring] = ring_cfg[ring].abort_req;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q      <= '0;
+      cring_prod_q  <= '0;
+      cring_clear_q <= 1'b0;
+    end else begin
+      halted_q      <= halted;
+      cring_prod_q  <= cring_prod;
+      cring_clear_q <= cring_clear_i && (BOUND == 0);
+    end
+  end
+
+  `ALC_ASSERT(a_fv_event_err, (err_event.valid == irq_event.job_err) &&
+                              !(irq_event.job_err && irq_event.cwrite_err))
+  `ALC_ASSERT(a_fv_event_halt, ((halted & ~halted_q) == '0) || irq_event.ring_halt)
+  `ALC_ASSERT(a_fv_event_abort, (irq_event.abort_done & ~abort_requested) == '0)
+  `ALC_ASSERT(a_fv_event_prod, (cring_prod == cring_prod_q) || irq_event.record_done ||
+                               cring_clear_q)
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 
   `ALC_FV_COVER(c_fv_record_written, written)
   `ALC_FV_COVER(c_fv_abort_record, written && (record.status == ALC_ST_ABORTED))
   `ALC_FV_COVER(c_fv_ring_wrap, written && (written_q == 32'((1 << CRING_LOG2) - 1)))
+
+  // a second higher-ring dispatch ahead of the watched descriptor, and a
+  // take from the stale pick
+  `ALC_FV_COVER(c_fv_prio_two, other_dispatch && (prio_count_q == 2'd1))
+  `ALC_FV_COVER(c_fv_prio_stale, desc_take && prio_first_q &&
+                                 (u_dut.u_fetch.sel_ring_q > prio_ring_q))
 
   // a decoded job needs more cycles than the bounded runs reach
   if (BOUND != 0) begin : g_job_covers

@@ -1,5 +1,5 @@
 # ============================================================================
-# jobq.sby : alc_jobq exactly-once records and job bound
+# jobq.sby : alc_jobq exactly-once records, job bound and ring priority
 # ============================================================================
 
 [tasks]
@@ -10,12 +10,19 @@ bound : default
 bound_cover : default
 rings
 wrap
+prio : default
+prio_cover
 
 [options]
 once: mode prove
 once: depth 2
 rings: mode prove
 rings: depth 2
+prio: mode prove
+prio: depth 3
+prio_cover: mode cover
+prio_cover: depth 150
+prio_cover: vcd off
 deep: mode bmc
 deep: depth 48
 wrap: mode cover
@@ -28,12 +35,21 @@ bound_cover: depth 12
 wrap: vcd off
 cover: vcd off
 bound_cover: vcd off
-~rings: timeout 900
+once: timeout 900
+deep: timeout 900
+cover: timeout 900
+bound: timeout 900
+bound_cover: timeout 900
+wrap: timeout 900
+prio: timeout 900
 rings: timeout 5400
+prio_cover: timeout 3000
 
 [engines]
 once: smtbmc bitwuzla
 rings: smtbmc bitwuzla
+prio: smtbmc bitwuzla
+prio_cover: smtbmc bitwuzla
 deep: smtbmc bitwuzla
 wrap: smtbmc bitwuzla
 cover: smtbmc bitwuzla
@@ -44,6 +60,8 @@ bound_cover: smtbmc bitwuzla
 once: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 deep: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 rings: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+prio: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
+prio_cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 wrap: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=2 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 cover: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=2 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
 bound: read_slang -U SYNTHESIS -D ALC_FORMAL -G NUM_CORES=1 -G NUM_RINGS=1 -G DELAY=1 -G BOUND=40 alc_pkg.sv alc_fifo.sv alc_rr_arb.sv alc_ram_1r1w.sv alc_rem.sv alc_gcd.sv alc_jobq_fetch.sv alc_jobq_valid_ends.sv alc_jobq_valid.sv alc_jobq_cmpl.sv alc_jobq.sv alc_fv_jobq.sv --top alc_fv_jobq
@@ -57,6 +75,8 @@ prep -top alc_fv_jobq
 # handshake paths intact. The checks inside the freed units go with them.
 once: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
 rings: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+prio: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
+prio_cover: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
 deep: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
 wrap: cutpoint n:u_dut.u_fetch.head_q n:u_dut.desc_beat n:u_dut.u_valid.verdict n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* %u n:*clk_i n:*rst_ni %u %d
 deep: delete t:$check n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* n:u_dut.u_valid.a_valid_check_steps %u %i
@@ -68,8 +88,17 @@ deep: delete t:$check n:u_dut.u_valid.u_rem.* n:u_dut.u_valid.u_gcd.* n:u_dut.u_
 # the Verilator replay.
 once: delete t:$check n:u_dut.* %i
 rings: delete t:$check n:u_dut.* %i
+prio: delete t:$check n:u_dut.* %i
 once: delete n:a_fv_watch_record n:a_fv_count_order
 rings: delete n:a_fv_watch_record n:a_fv_count_order
+
+# The priority proof needs the census of buffers, queues and jobs per ring
+# but not the record counts, so those checks and their counters go. The
+# priority and event checks are left out of the other tasks.
+prio: delete n:a_fv_watch_record n:a_fv_count_order n:a_fv_census_keys n:a_fv_census_total n:a_fv_pass_slot n:a_fv_no_stray_record n:a_fv_no_overflow n:a_fv_none_lost
+~prio: delete n:a_fv_prio_* n:a_fv_event_*
+~prio_cover: delete n:c_fv_prio_*
+prio_cover: delete t:$check n:u_dut.* n:a_fv_* %u n:c_fv_record_written %u n:c_fv_abort_record %u n:c_fv_ring_wrap %u %i
 wrap: delete t:$check n:u_dut.* n:a_fv_* %u n:c_fv_record_written %u n:c_fv_abort_record %u %i
 cover: delete n:c_fv_ring_wrap n:a_fv_census_*
 

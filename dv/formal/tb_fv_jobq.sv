@@ -47,6 +47,7 @@ module tb_fv_jobq;
   logic        [NumCores-1:0]               core_done;
   alc_status_e                              core_status;
   logic                                     watch;
+  logic                                     prio_watch;
   logic        [2:0][31:0]                  passed;
   logic        [2:0][31:0]                  written;
   logic        [2:0]                        watch_done;
@@ -54,6 +55,8 @@ module tb_fv_jobq;
   logic                                     draining = 1'b0;
   int unsigned                              bound_watches = 0;
   int unsigned                              longest = 0;
+  int unsigned                              prio_dispatches = 0;
+  int unsigned                              prio_counts[3] = '{0, 0, 0};
 
   always #1 clk_i = ~clk_i;
 
@@ -100,6 +103,7 @@ module tb_fv_jobq;
       .core_done_i    (core_done),
       .core_status_i  (core_status),
       .watch_i        (watch),
+      .prio_watch_i   (prio_watch),
       .passed_o       (passed[mode]),
       .written_o      (written[mode]),
       .watch_done_o   (watch_done[mode])
@@ -174,11 +178,17 @@ module tb_fv_jobq;
     end
     core_status = chance(2) ? ALC_ST_OK : ALC_ST_NOT_CONVERGED;
     watch       = chance(4);
+    prio_watch  = chance(8);
   endtask
 
   always @(posedge clk_i) begin
     if (rst_ni && g_harness[1].u_harness.watch_start) begin
       bound_watches <= bound_watches + 1;
+    end
+    if (rst_ni && g_harness[0].u_harness.own_dispatch) begin
+      prio_dispatches <= prio_dispatches + 1;
+      prio_counts[g_harness[0].u_harness.prio_count_q] <=
+          prio_counts[g_harness[0].u_harness.prio_count_q] + 1;
     end
     if (rst_ni && g_harness[1].u_harness.watching_q &&
         int'(g_harness[1].u_harness.age_q) > longest) begin
@@ -216,14 +226,15 @@ module tb_fv_jobq;
       end
     end
     if (written[0] < Cycles / 200 || written[1] < Cycles / 200 || written[2] < Cycles / 200 ||
-        bound_watches < 20) begin
+        bound_watches < 20 || prio_dispatches < 20) begin
       $display("FAIL tb_fv_jobq: too little traffic (%0d, %0d and %0d records)", written[0],
                written[1], written[2]);
       $fatal(1);
     end
-    $display(
-        "PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d cycles",
-        written[0], written[1], written[2], bound_watches, longest + 1, Bound);
+    $display({"PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d ",
+              "cycles, %0d watched dispatches after 0, 1 and 2 higher-ring ones (%0d, %0d, %0d)"},
+             written[0], written[1], written[2], bound_watches, longest + 1, Bound,
+             prio_dispatches, prio_counts[0], prio_counts[1], prio_counts[2]);
     $finish;
   end
 

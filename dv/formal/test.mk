@@ -59,11 +59,12 @@ formal:
 	done; \
 	exit $$fail
 
-# The exactly-once proof with two rings, the cover that fills the
-# completion ring and the unbounded alc_dma read proofs run longer than CI
+# The exactly-once proof with two rings, the covers that fill the
+# completion ring and reach two higher-ring dispatches ahead of a watched
+# descriptor, and the unbounded alc_dma read proofs run longer than CI
 # allows, so they have their own target. The read proofs run one after the
 # other, after the jobq tasks.
-JOBQ_DEEP_TASKS := rings wrap
+JOBQ_DEEP_TASKS := rings wrap prio_cover
 DMA_DEEP_PROOFS := dma_rd_short dma_rd_long
 
 formal-deep:
