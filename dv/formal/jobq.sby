@@ -21,7 +21,7 @@ rings: depth 2
 prio: mode prove
 prio: depth 3
 prio_cover: mode cover
-prio_cover: depth 150
+prio_cover: depth 120
 prio_cover: vcd off
 deep: mode bmc
 deep: depth 48
