@@ -266,18 +266,26 @@ module alc_fv_csr
   // change of the register is a change of what a read returns.
   logic [IrqWidth-1:0] irq_status;
   logic                captured;
+  logic                err_record;
+  logic                err_kept;
   logic                err_changed;
+  logic                cwerr_record;
   logic                cwerr_changed;
 
-  assign irq_status = u_dut.irq_status_q;
-  assign captured = event_q.job_err && (!err_valid_q || err_clear_q);
+  assign irq_status    = u_dut.irq_status_q;
+  assign captured      = event_q.job_err && (!err_valid_q || err_clear_q);
+  assign err_record    = (u_dut.err_code_q == err_event_q.status) &&
+                         (u_dut.err_slot_q == err_event_q.slot) &&
+                         (u_dut.err_ring_q == err_event_q.ring) &&
+                         (u_dut.err_tag_q == err_event_q.tag);
+  assign err_kept      = (u_dut.err_code_q == err_code_q) && (u_dut.err_slot_q == err_slot_q) &&
+                         (u_dut.err_ring_q == err_ring_q) && (u_dut.err_tag_q == err_tag_q);
   assign err_changed   = (u_dut.err_valid_q && !err_valid_q) ||
-                         (u_dut.err_overflow_q && !err_overflow_q) ||
-                         (u_dut.err_code_q != err_code_q) || (u_dut.err_slot_q != err_slot_q) ||
-                         (u_dut.err_ring_q != err_ring_q) || (u_dut.err_tag_q != err_tag_q);
+                         (u_dut.err_overflow_q && !err_overflow_q) || !err_kept;
+  assign cwerr_record  = (u_dut.cwerr_slot_q == err_event_q.slot) &&
+                         (u_dut.cwerr_tag_q == err_event_q.tag);
   assign cwerr_changed = (u_dut.cwerr_pending_q && !cwerr_pending_q) ||
-                         (u_dut.cwerr_slot_q != cwerr_slot_q) ||
-                         (u_dut.cwerr_tag_q != cwerr_tag_q);
+                         (u_dut.cwerr_slot_q != cwerr_slot_q) || (u_dut.cwerr_tag_q != cwerr_tag_q);
 
   // IRQ_STATUS, a clear in the event cycle included
   `ALC_ASSERT(a_fv_irq_set, (irq_status & irq_set_q) == irq_set_q)
@@ -285,32 +293,29 @@ module alc_fv_csr
 
   // ABORT_DONE and the ring CTRL
   for (genvar ring = 0; ring < ALC_NUM_RINGS; ring++) begin : g_ring
-    `ALC_ASSERT(a_fv_abort_ctrl,
-                !event_q.abort_done[ring] ||
+    `ALC_ASSERT(a_fv_abort_ctrl, !event_q.abort_done[ring] ||
                                  (irq_status[IrqAbortDone+ring] && !ring_enable[ring] &&
                                   !abort_requested[ring]))
-    `ALC_ASSERT(a_fv_abort_cause,
-                !(abort_q[ring] && !abort_requested[ring]) || event_q.abort_done[ring])
-    `ALC_ASSERT(
-      a_fv_enable_cause,
-      !(enable_q[ring] && !ring_enable[ring]) || event_q.abort_done[ring] || ctrl_write_q[ring])
+    `ALC_ASSERT(a_fv_abort_cause, !(abort_q[ring] && !abort_requested[ring]) ||
+                                  event_q.abort_done[ring])
+    `ALC_ASSERT(a_fv_enable_cause, !(enable_q[ring] && !ring_enable[ring]) ||
+                                   event_q.abort_done[ring] || ctrl_write_q[ring])
   end
 
   // JOB_ERR and the error capture
-  `ALC_ASSERT(
-    a_fv_err_capture,
-    !event_q.job_err || (irq_status[IrqJobErr] && u_dut.err_valid_q && (captured ? (!u_dut.err_overflow_q && (u_dut.err_code_q == err_event_q.status) && (u_dut.err_slot_q == err_event_q.slot) && (u_dut.err_ring_q == err_event_q.ring) && (u_dut.err_tag_q == err_event_q.tag)) : u_dut.err_overflow_q)))
+  `ALC_ASSERT(a_fv_err_capture, !event_q.job_err ||
+                                (irq_status[IrqJobErr] && u_dut.err_valid_q &&
+                                 (captured ? (err_record && !u_dut.err_overflow_q) :
+                                             u_dut.err_overflow_q)))
   `ALC_ASSERT(a_fv_err_cause, !err_changed || event_q.job_err)
-  `ALC_ASSERT(
-    a_fv_err_kept,
-    event_q.job_err || captured || ((u_dut.err_code_q == err_code_q) && (u_dut.err_slot_q == err_slot_q) && (u_dut.err_ring_q == err_ring_q) && (u_dut.err_tag_q == err_tag_q)))
+  `ALC_ASSERT(a_fv_err_kept, captured || err_kept)
   `ALC_ASSERT(a_fv_err_clear, !(err_valid_q && !u_dut.err_valid_q) || err_clear_q)
   `ALC_ASSERT(a_fv_err_overflow, !u_dut.err_overflow_q || u_dut.err_valid_q)
 
-  // CWRITE_ERR and CWERR_SLOT, CWERR_TAG
-  `ALC_ASSERT(
-    a_fv_cwerr_capture,
-    !event_q.cwrite_err || (irq_status[IrqCwriteErr] && u_dut.cwerr_pending_q && (u_dut.cwerr_slot_q == err_event_q.slot) && (u_dut.cwerr_tag_q == err_event_q.tag)))
+  // CWRITE_ERR, CWERR_SLOT and CWERR_TAG
+  `ALC_ASSERT(a_fv_cwerr_capture, !event_q.cwrite_err ||
+                                  (irq_status[IrqCwriteErr] && u_dut.cwerr_pending_q &&
+                                   cwerr_record))
   `ALC_ASSERT(a_fv_cwerr_cause, !cwerr_changed || event_q.cwrite_err)
 
   // HALTED one cycle ahead of RING_HALT, PROD one cycle ahead of RECORD
@@ -324,9 +329,10 @@ module alc_fv_csr
   `ALC_FV_COVER(c_fv_abort_write, event_q.abort_done[1] && ctrl_write_q[1])
   `ALC_FV_COVER(c_fv_err_clear, event_q.job_err && err_clear_q && err_valid_q)
   `ALC_FV_COVER(c_fv_err_overflow, u_dut.err_overflow_q)
-  `ALC_FV_COVER(
-    c_fv_irq_clear,
-    u_dut.irq_set[IrqCwriteErr] && u_dut.wr_commit && (u_dut.wr_decode.global_reg == IrqStatusWord) && (u_dut.wr_decode.area == 2'd0) && u_dut.wr_ones[IrqCwriteErr])
+  `ALC_FV_COVER(c_fv_irq_clear, u_dut.irq_set[IrqCwriteErr] && u_dut.wr_commit &&
+                                (u_dut.wr_decode.area == 2'd0) &&
+                                (u_dut.wr_decode.global_reg == IrqStatusWord) &&
+                                u_dut.wr_ones[IrqCwriteErr])
 
   // the remaining register outputs are not checked here
   logic unused_outputs;
