@@ -57,6 +57,7 @@ module tb_fv_jobq;
   int unsigned                              longest = 0;
   int unsigned                              prio_dispatches = 0;
   int unsigned                              prio_counts[3] = '{0, 0, 0};
+  string                                    prio_text;
 
   always #1 clk_i = ~clk_i;
 
@@ -231,10 +232,12 @@ module tb_fv_jobq;
                written[1], written[2]);
       $fatal(1);
     end
-    $display({"PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d ",
-              "cycles, %0d watched dispatches after 0, 1 and 2 higher-ring ones (%0d, %0d, %0d)"},
-             written[0], written[1], written[2], bound_watches, longest + 1, Bound,
-             prio_dispatches, prio_counts[0], prio_counts[1], prio_counts[2]);
+    prio_text = $sformatf(
+        "%0d watched dispatches after 0, 1 and 2 higher-ring ones (%0d, %0d, %0d)",
+        prio_dispatches, prio_counts[0], prio_counts[1], prio_counts[2]);
+    $display(
+        "PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d cycles, %s",
+        written[0], written[1], written[2], bound_watches, longest + 1, Bound, prio_text);
     $finish;
   end
 
