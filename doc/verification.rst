@@ -115,7 +115,7 @@ perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
                    perf_latency_w64
 formal             fifo, rr_arb, core_ctrl, dma_wr, dma_rd_short,       SymbiYosys and Verilator
-                   dma_rd_long, jobq and their Verilator replays
+                   dma_rd_long, jobq, csr and their Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
 coverage           data of the top-level runs, ctrl, dma, core and      Verilator with coverage
                    slice tests
@@ -191,7 +191,8 @@ Prologue, window and metric carry         core small, core large, tb_siso
 Descriptor validation, every cause        reject, ctrl reject
 Streams that end at the top of the        ctrl addrend
 address space, and one beat past it
-Rings, doorbells and priority             random, ctrl ring0, ctrl prio
+Rings, doorbells and priority             random, ctrl ring0, ctrl prio,
+                                          formal jobq prio
 Ping-pong halves of every core            pingpong, every tb_core run (overlap count)
 Early stop by CRC, stability or either    core crc, core small (stable jobs),
                                           early_stop
@@ -297,6 +298,8 @@ Ring PROD and completion CONS written     regs_index_wrap
 at 2^SIZE or above
 Interrupt latencies of interface          regs_irq_latency, regs_abort_idle
 section 5.2, irq_o with its BVALID
+Ring CTRL, error capture and CWERR_SLOT   formal csr
+in the cycle of their IRQ_STATUS bit
 Two wait places for dispatch, the third   dispatch_wait
 descriptor and an abort behind them
 Abort under DISPATCH_HOLD in each order   abort_hold_order
@@ -326,7 +329,9 @@ therefore streams reads of IRQ_STATUS while RECORD is set, which bounds the
 read delay, and takes every register read to have the same delay when it
 checks RING_HALT at t + 1 and PROD at t + 2. In the runs so far the block
 took a read every third cycle, so these two checks hold to within two
-cycles only.
+cycles only. The register side of these rules, that HALTED and PROD lead
+their IRQ_STATUS bits by one cycle and that the ring CTRL and the error
+capture change with theirs, is proved on alc_csr (section 9.1).
 
 dispatch_wait tells validated descriptors from unvalidated ones by their
 records and by the profile. Under DISPATCH_HOLD a rejected descriptor
@@ -1249,33 +1254,169 @@ a_fv_census_total takes their place. The load checks of alc_jobq_fetch would
 need invariants of their own. The deep task checks them up to its depth,
 together with the watched record, except the checks inside the freed units.
 
+The same harness checks ring priority (interface section 5.3). When a
+descriptor passes, the harness may choose it for watching (input
+prio_watch_i). A pass is the cycle in which the last beat of a kept
+descriptor is read. A descriptor whose data returns after its ring stopped
+is dropped without a record, so it is never watched. The watcher follows
+the descriptor's buffer through its ring queue, then the validation stage
+and the held place, until the descriptor is dispatched or leaves with a
+record of its own (rejected, or aborted in the held place). From the cycle
+after the pass it counts the dispatches of jobs of higher-numbered rings,
+and a_fv_prio_count allows at most two. Every buffer, the validation stage
+and the held place carry a flag that marks a descriptor passed after the
+watched one, and a_fv_prio_older forbids the dispatch of a flagged job of a
+higher ring ahead of it. The flags are cleared when a watch starts, and a
+new watch can start once the previous one has ended.
+
+The priority proof runs at one core and two rings, with the cutpoints of the
+record proofs. It keeps the census invariants of buffers, queues, reads,
+jobs per ring and aborts, and leaves out the record counts. The invariants
+below make it inductive. A higher-ring job that can still be dispatched
+ahead of the watched one is in the held place, in validation or, in the
+first cycle after the pass only, behind the registered pick, which still
+shows the queues of the pass cycle. A job of an aborting ring ends as a
+record and is not counted.
+
+=====================  =========================================================
+Assertion              Invariant
+=====================  =========================================================
+a_fv_prio_queued       While queued, the watched buffer is in its ring queue
+                       and unflagged, and the higher-ring dispatches counted
+                       plus those still possible ahead are at most two.
+a_fv_prio_valid        While in validation, the stage holds the watched job,
+                       and the count plus a higher-ring held job is at most
+                       two.
+a_fv_prio_held         While held, the held job is the watched one.
+a_fv_prio_first        The first cycle after the pass is a queued cycle.
+a_fv_prio_pick         While queued, an offered pick of a higher ring that is
+                       not aborting is the stale pick of the first cycle and
+                       names an unflagged buffer.
+a_fv_prio_young        While queued or in validation, a flagged higher-ring job
+                       in validation or the held place belongs to an aborting
+                       ring.
+=====================  =========================================================
+
+With two rings every higher-ring job is of ring 1, so the proof does not
+reach the case in which a validated job of one higher ring overtakes the
+held job of another. The Verilator replay checks the same properties at two
+cores and two rings.
+
+The priority task also checks the event timing of alc_jobq that the
+alc_csr proof assumes (section 9.1). The error event comes exactly with
+JOB_ERR and never with CWRITE_ERR (a_fv_event_err), HALTED of a ring rises
+only with the halt event (a_fv_event_halt), ABORT_DONE is raised only for an
+aborting ring (a_fv_event_abort), and the completion PROD moves only with
+RECORD or in the cycle after a clear (a_fv_event_prod).
+
 The jobq tasks are listed below with their results. The completion ring has
 four entries in every task. The wrap cover shows that a fourth record, which
 fills and wraps that ring, is written within the depth of the deep task.
 
-=======  ================  ===============  =====================================  ======  ================
-Task     Size              Engine           Result                                 Time    Target
-=======  ================  ===============  =====================================  ======  ================
-once     1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       88 s    make formal
-deep     2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              71 s    make formal
-cover    1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           366 s   make formal
-bound    1 core, 1 ring    abc pdr          job bound of 40 cycles proved          102 s   make formal
-wrap     2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       37 s    make formal-deep
-rings    1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       885 s   make formal-deep
-=======  ================  ===============  =====================================  ======  ================
+==========  ================  ===============  =====================================  ======  ================
+Task        Size              Engine           Result                                 Time    Target
+==========  ================  ===============  =====================================  ======  ================
+once        1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2       68 s    make formal
+deep        2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48              62 s    make formal
+cover       1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           167 s   make formal
+bound       1 core, 1 ring    abc pdr          job bound of 40 cycles proved          70 s    make formal
+prio        1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 3       141 s   make formal
+wrap        2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       30 s    make formal-deep
+rings       1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       477 s   make formal-deep
+prio_cover  1 core, 2 rings   smtbmc bitwuzla  a take from the stale pick at step     287 s   make formal-deep
+                                               19, a second higher-ring dispatch
+                                               ahead of the watched descriptor at
+                                               step 114 (depth 120)
+==========  ================  ===============  =====================================  ======  ================
 
-The rings task needs 875 s of solver time, so it runs outside CI with a
-limit of 5,400 s. make formal also runs bound_cover, the cover task of the
-bound build, whose time is not listed.
+The rings task and the priority cover (prio_cover in jobq.sby) run outside
+CI, with limits of 5,400 s and 3,000 s. A second higher-ring dispatch needs
+two validations with every profile read, so the cover needs more than 100
+steps. make formal also runs bound_cover, the cover task of the bound
+build, whose time is not listed.
 
 The times are wall-clock seconds on the shared 8-core machine. The make
-formal figures are from the jobq tasks run side by side, beside make
-formal-deep, at a load average of 5 to 7, and the whole jobq proof took
-367 s. The make formal-deep figures are from its two tasks run side by
-side at the same time. In a full make formal run on the RTL before the
-address beats were streamed, at a load average of 20 to 24, once took 483 s, deep
-312 s and the whole jobq proof 901 s. The cover task runs on the design
-without cutpoints, and most of its time goes to writing its second trace.
+formal figures are from a full make formal run at a load average of 3 to
+5, in which the jobq tasks ran side by side and the whole jobq proof took
+168 s. The make formal-deep figures are from its three jobq tasks, run two
+at a time at a load average of 4 to 6. In a full make formal run on the RTL
+before the address beats were streamed, at a load average of 20 to 24, once
+took 483 s, deep 312 s and the whole jobq proof 901 s. The cover task runs
+on the design without cutpoints, and most of its time goes to writing its
+second trace.
+
+9.1 Register event timing
+-------------------------
+
+The alc_csr harness (dv/formal/alc_fv_csr.sv) checks that each event of
+interface section 5.2 and the registers it reports change together. It
+runs alc_csr with its ring and profile units. The AXI4-Lite port is free in
+every address, data, strobe and handshake, and the profile table RAM is
+freed by a cutpoint, because table words never reach the flop registers.
+The events are free apart from the timing of alc_jobq, which the harness
+assumes and the jobq prio task checks (section 9). Every property is stated
+on the flops that the register port reads, so a change of a flop is a
+change of what a read returns.
+
+The properties are listed below. "Next cycle" counts from the cycle in
+which the event reaches alc_csr.
+
+=====================  =========================================================
+Assertion              Property
+=====================  =========================================================
+a_fv_irq_set           An event sets its IRQ_STATUS bit in the next cycle,
+                       also when software clears the bit in the event cycle.
+a_fv_irq_cause         An IRQ_STATUS bit rises only in the cycle after its
+                       event.
+a_fv_abort_ctrl        When ABORT_DONE of a ring is set, its CTRL reads ENABLE
+                       and ABORT as zero, whatever a CTRL write in the event
+                       cycle held.
+a_fv_abort_cause       CTRL.ABORT of a ring falls only in the cycle in which
+                       its ABORT_DONE is set.
+a_fv_enable_cause      CTRL.ENABLE of a ring falls only in that cycle or after
+                       a write of the ring's CTRL.
+a_fv_err_capture       When JOB_ERR is set, ERR_STATUS.VALID is set. The
+                       capture holds the event's status, ring, slot and tag
+                       with OVERFLOW clear if VALID was clear or cleared in the
+                       event cycle, and otherwise keeps the old record and
+                       sets OVERFLOW.
+a_fv_err_cause         VALID and OVERFLOW rise, and CODE, ERR_INFO and ERR_TAG
+                       change, only in the cycle in which JOB_ERR is set.
+a_fv_err_kept          The captured record changes only with a capture.
+a_fv_err_clear         VALID falls only after a write that clears it.
+a_fv_err_overflow      OVERFLOW is set only while VALID is set.
+a_fv_cwerr_capture     When CWRITE_ERR is set, CWERR_SLOT.PENDING is set and
+                       CWERR_SLOT and CWERR_TAG hold the failed slot and tag.
+a_fv_cwerr_cause       PENDING rises, and the slot and tag change, only in the
+                       cycle in which CWRITE_ERR is set.
+a_fv_halt_irq          RING_HALT is set in the cycle after HALTED of a ring
+                       rises.
+a_fv_prod_irq          RECORD is set in the cycle after the completion PROD
+                       advances.
+=====================  =========================================================
+
+The harness assumes that the error event comes only with JOB_ERR and never
+with CWRITE_ERR, that HALTED rises only with the halt event, that
+ABORT_DONE comes only for a ring with ABORT set, and that PROD moves only
+with RECORD or in the cycle after the clear of a SIZE write. It also keeps
+the profile reference protocol of the validation stage. RING_HALT follows
+HALTED and RECORD follows PROD by one cycle, as the latency table of
+interface section 5.2 gives (t + 1 against t, and t + 3 against t + 2).
+
+The RTL checks of alc_csr and its units need invariants of their own, so
+the proof leaves them out. The Verilator replay (tb_fv_csr, 200,000 cycles
+of random register traffic and events that keep the assumed timing) runs
+them together with every harness property. The results are listed below.
+
+=======  ===============  ===========================================  ======  ===========
+Task     Engine           Result                                       Time    Target
+=======  ===============  ===========================================  ======  ===========
+prove    smtbmc bitwuzla  proved by k-induction of depth 2             2 s     make formal
+cover    smtbmc bitwuzla  every cover by step 8 (depth 14), an abort   3 s     make formal
+                          that meets a CTRL write, an error clear in
+                          the capture cycle, OVERFLOW and an
+                          IRQ_STATUS clear in the event cycle
+=======  ===============  ===========================================  ======  ===========
 
 10. alc_dma proofs
 ==================

@@ -70,7 +70,7 @@ make lint test elab formal coverage mutants
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`). `TB_PLUSARGS=+READ_HOLD` adds a count of the read clients that hold data back |
 | `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI |
-| `make formal-deep` | the exactly-once proof of alc_jobq with two rings, the cover that fills its completion ring and the unbounded alc_dma read proofs, outside CI |
+| `make formal-deep` | the exactly-once proof of alc_jobq with two rings, the covers that fill its completion ring and reach two higher-ring dispatches ahead of a watched descriptor, and the unbounded alc_dma read proofs, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make pnr-synth`, `make pnr-synth-slice` | the flow's synthesis of the two-core layout build, or of one slice, with the cells of every unit |
 | `make timing-layout`, `make timing-slice` | OpenSTA on those netlists, no wires, ideal clock: setup at the slow corner, hold at both corners |
@@ -157,13 +157,16 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes, write clients free to leave gaps of any length inside a burst | write path proved by k-induction (smtbmc bitwuzla, depth 2) in 20 s, read path bounded at depth 12 (16-beat bursts) and 13 (1 and 2 beats). The read limits and the write limit are reached by step 6, and each write limit during a gap by step 7 | | `make formal` |
 | same, read path unbounded | proved by k-induction (smtbmc bitwuzla, depth 3), 384 s with 1 and 2 beats and 373 s with 1 to 16 beats | | `make formal-deep` |
-| proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 131 s beside the other proofs | | `make formal` |
+| proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 68 s beside the other proofs | | `make formal` |
 | same, two cores and two rings, with the RTL assertions except those on the freed remainder and gcd units | bounded, depth 48 | | `make formal` |
 | depth at which a fourth record fills and wraps the completion ring, two cores, two rings | step 38 | | `make formal-deep` |
-| exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 885 s | | `make formal-deep` |
+| exactly-once proof (alc_jobq), one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 2), 477 s | | `make formal-deep` |
 | proof: job bound, dispatch to record, abstracted single core | 40 cycles, proved (abc pdr) | | `make formal` |
+| proof: ring priority (alc_jobq), after the last beat of a descriptor at most two jobs of higher rings are dispatched before it, both fetched before it, one core, two rings | proved by k-induction (smtbmc bitwuzla, depth 3), 141 s beside the other proofs | | `make formal` |
+| depth at which a second higher-ring job is dispatched ahead of a watched descriptor, one core, two rings | step 114 | | `make formal-deep` |
+| proof: ring CTRL, error capture and CWERR_SLOT change in the cycle of their IRQ_STATUS bit, HALTED and PROD one cycle ahead of theirs (alc_csr) | proved by k-induction (smtbmc bitwuzla, depth 2), 2 s | | `make formal` |
 | mutants killed | 63 of 66, rows 17, 60 and 64 waived and proved equivalent (eqy and sby), 33 control and 33 datapath rows, at least one row in every file with logic and two in every such file over 300 lines | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps and the unbounded write proof, `make formal` alone took 397 s on the machine shared with other work (load average 7 to 8) | 1,800 s | `.ci/run`, `make formal` |
+| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps, the unbounded write proof and the priority and register proofs, `make formal` alone took 260 s on the machine shared with other work (load average 3 to 5) | 1,800 s | `.ci/run`, `make formal` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -187,7 +190,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +164.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs at reduced limits | the alc_dma proofs run at two clients with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties and the induction invariants as concurrent assertions, and in `make test-dma`. The write path is proved unbounded in `make formal`. The read path is proved unbounded only in `make formal-deep`, outside CI, because its proofs take 384 s and 373 s, and CI checks it bounded at depths 12 and 13 (doc/verification.rst section 10) |
-| job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 885 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle |
+| job-queue proofs partial | Exactly-once completion is proved unbounded only at one core, with the descriptor words, the verdict and the remainder and gcd units freed by cutpoints. CI proves it with one ring. With two rings the same proof takes 477 s and runs in `make formal-deep`, outside CI. The RTL assertions of alc_jobq and the watched record are checked only up to depth 48. The job cycle bound (40 cycles) is proved only with fetch and validation abstracted, one core, one ring and every wait at most one cycle. Ring priority is proved at one core and two rings with the same cutpoints (`make formal`), so the overtaking of one higher-ring job by another, which needs three rings, is not proved |
 | read clients holding data back | a read client may leave beats untaken only while it has at most four bursts in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four such clients leave the others the full 16 reads (`make test-dma`, tests stall and hold). Eight or more at once, which only builds of more than eight clients allow, can still hold every reorder slot and stop the other clients until one of them takes a beat. The 16-core build stays well short of that in its top-level runs. At most three alc_derm clients held data back at once in perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 7 reads, and at most five in full, for 12 of its 44,849 cycles, holding at most 18 slots and 10 reads. The holding clients never held every slot or every read, the 32 slots were never all busy and alc_jobq never held data back (`make perf-top TB_PLUSARGS=+READ_HOLD`, `make test-top-full TB_PLUSARGS=+READ_HOLD`, doc/verification.rst section 2.1). Nothing in the design keeps other job mixes from reaching eight |
 | CRC early-stop hold above the planned figure | at N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5, because backward issue stops for the whole hold. It stays within ceil(N/8) - W, which `make test-core` checks |
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s. Clients that hold data back did not limit the reads in that run, because they never left the others fewer than 16 slots (`make perf-top TB_PLUSARGS=+READ_HOLD`) |
@@ -196,7 +199,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
-| register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles. That the ring CTRL and the error capture change in the same cycle as IRQ_STATUS is not checked |
+| register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles at the top level. `make formal` proves on alc_csr that HALTED and PROD lead their IRQ_STATUS bits by one cycle and that the ring CTRL, the error capture and CWERR_SLOT change in the cycle of theirs, given the event timing of alc_jobq, which the jobq prio task proves (doc/verification.rst section 9.1). The path from the AXI4 write response to the event port is not proved |
 | stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory model's own draws and the unit testbenches, tb_ctrl among them. The four top-level seed cases keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
@@ -205,5 +208,5 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort windows seen through assertions | core abort_window and abort_window_crc sweep the abort cycle of a half over fixed windows around the end of each kind of half-iteration and around the free of an aborted half (doc/verification.rst section 3). On the RTL from before the two abort fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce, but the scoreboard sees wrong results only for the first and only in CRC mode, so a build without assertions would miss the second. The window after the last step of a decoder-1 pass is placed by the step count of doc/units.rst section 6, not by a port event |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
-| priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat is checked in simulation only, not proved |
+| priority test timing | the stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against a validation latency of about 50 cycles, which the specification does not give. The bound of two higher-ring dispatches after a descriptor's last beat, both fetched before it, is proved on alc_jobq at one core and two rings (`make formal`, doc/verification.rst section 9), not at four rings |
 | three waived mutant rows | rows 17, 60 and 64 are waived, one more than the limit of two, because each is proved equivalent by `make mutants-equiv` and no test can kill it. Row 64 is proved on the flop branch of alc_ram_1r1w only (doc/verification.rst section 8.2) |
