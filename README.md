@@ -95,8 +95,9 @@ top places the alc_slice block twice beside the shared units. Each level is
 synthesized on its own and keeps the same SDC rules at its ports. The ports
 of a level are timed from two virtual clocks that carry the clock tree
 latency of the level, set in its config, so that the logic on the far side
-of a port is taken to run on the same tree. Only the alc_siso level has
-been laid out so far (see the known issues).
+of a port is taken to run on the same tree. The alc_siso and alc_slice
+levels have been laid out, the slice with timing misses at its ports, and
+the top level has not (see the known issues).
 
 Each level has its own target, `make pnr-siso`, `make pnr-slice` and
 `make pnr-top`, and `make pnr` runs the three in order. A finished block is
@@ -143,6 +144,11 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | alc_siso block layout: worst setup slack at WC and BC | +179.7 ps and +402.2 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: worst hold slack at WC and BC | +50.0 ps and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads on a shared machine | 97 minutes of flow steps, 14.6 GB (detailed route) | | `make pnr-siso` |
+| alc_slice block layout over the saved alc_siso block: cells and macros after the flow, utilization | 46,299 cells, 24 macros, 40.7% | at most 60,000 cells | `make pnr-slice` |
+| alc_slice block layout: unrouted nets and router DRC violations | 0 and 0 | 0 | `make pnr-slice` |
+| alc_slice block layout: worst setup slack at WC and BC | -100.0 ps (an input port path) and +83.5 ps | 0 | `make pnr-slice` |
+| alc_slice block layout: worst hold slack at WC and BC | +58.0 ps and -106.8 ps (an output port path) | 0 | `make pnr-slice` |
+| alc_slice block layout: time and peak memory, 4 threads on a shared machine | 122 minutes of flow steps, 23.1 GB (detailed route, 88 minutes) | | `make pnr-slice` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +226.2 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,614 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +348.3 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-slice` |
@@ -186,7 +192,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 
 | item | reason |
 | --- | --- |
-| layout not finished | release 1.0 is not made, because `make pnr` has passed only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice level (`make pnr-slice`, over the saved block) and the top level (`make pnr-top`, over two saved slices) have not been run, because each level takes two to two and a half hours. Earlier runs of the block missed setup at WC by 27.9 ps on the unregistered step input, and stopped in detailed route after hold repair that took 50 minutes while the ports were timed from the ideal clock. The alc_slice synthesis over a finished alc_siso block passed once, on older slice RTL |
+| layout not finished | release 1.0 is not made, because `make pnr` passes only its first level. The alc_siso block, laid out with its step input registered and its children split out, passes every check of `make pnr-siso` (0 unrouted nets, 0 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice block has had two runs of `make pnr-slice` over it. The first, with its ports timed from a tree latency of 400 ps, stopped in clock tree synthesis, because 3,497 inputs missed hold by up to 410 ps and hold repair reached its buffer limit. The second, with the latencies of 840 ps (WC) and 400 ps (BC) read from that first tree, routed every net with no router violation and is saved in syn/blocks/alc_slice, but misses at its ports. 856 registers fed from inputs miss setup at WC by up to 100.0 ps and 348 outputs miss hold at BC by up to 106.8 ps (counts from OpenSTA on the saved layout, outside the make targets). The worst setup paths end at the job context registers of alc_core_ctrl, which disp_valid_i loads through a buffer tree of about 200 loads. They sit at about 430 ps of tree latency, while the input delay launches from the 840 ps of the latest flops. The outputs are launched from flops at about 250 ps of tree latency against the 400 ps at which the far side is taken to capture. Register-to-register paths meet, with +121.3 ps of setup at WC and +8.6 ps of hold at BC (OpenSTA on the saved layout with its extracted parasitics, outside the make targets). A registered dispatch input and port delays from the latency of the register behind each port are the likely fixes. The top level (`make pnr-top`, over two saved slices) has not been run |
 | 16-core timing only estimated | the 16-core netlist meets 1,876 ps with +164.8 ps after repair_design (`make synth`), but without wires or a clock tree, because only the two-core build is laid out |
 | gate-level runs without timing or X | `make gl-top` is a zero-delay, two-state simulation, so it checks the logic of the netlist but neither its timing nor its handling of unknown values. Unknown values are checked only from X through reset, by `make gl-reset` |
 | DMA proofs at reduced limits | the alc_dma proofs run at two clients with the limits reduced to 2 reads, 2 read slots per client and 2 writes. The 16-read and 8-write limits are reached in the Verilator replays, which check the same properties and the induction invariants as concurrent assertions, and in `make test-dma`. The write path is proved unbounded in `make formal`. The read path is proved unbounded only in `make formal-deep`, outside CI, because its proofs take 384 s and 373 s, and CI checks it bounded at depths 12 and 13 (doc/verification.rst section 10) |
@@ -198,6 +204,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
+| layout memory | the detailed route of the alc_slice block peaked at 23.1 GB with 4 threads (`make pnr-slice`), at the limit of a 24 GB machine. That run had a 16 GB swap file, of which up to 8.7 GB was in use while other builds ran beside it. A run without swap was stopped by the kernel in detailed route at 21.7 GB |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles at the top level. `make formal` proves on alc_csr that HALTED and PROD lead their IRQ_STATUS bits by one cycle and that the ring CTRL, the error capture and CWERR_SLOT change in the cycle of theirs, given the event timing of alc_jobq, which the jobq prio task proves (doc/verification.rst section 9.1). The path from the AXI4 write response to the event port is not proved. At the top level, regs_same_cycle fixes the error capture and the ring CTRL change of an abort that ends after a record to the cycle of IRQ_STATUS, through writes that meet that cycle. The CTRL change of an abort that ends two cycles after its own write is checked there only from the cycle after it, because two write responses of the register port come at least three cycles apart |
 | stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. tb_ctrl does the same for its test sequence, the read and write sides of its memory model and each core stub. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory models' own draws and the other unit testbenches. The four top-level seed cases and prio_seed1079 of tb_ctrl keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
