@@ -2109,7 +2109,7 @@ reach it gets a generator of its own, and $urandom draws from the generator
 of the process that calls it.
 
 The testbench now seeds each long-running process at its start with
-tb_seed_process(NAME) of tb_pkg, which calls std::process::self().srandom
+tb_seed_process(NAME) of tb_stream_pkg, which calls std::process::self().srandom
 with an FNV-1a hash of the four bytes of the test seed (+verilator+seed+N,
 0 without it) and the name. The named processes are listed below.
 
@@ -2230,11 +2230,10 @@ make coverage hit every cover point (24 of 24, 75 of 75 bins), with 99.3%
 of lines and 98.7% of branches, and the six mutant rows that top-level
 tests kill (52, 57, 58, 59, 74 and 75) were killed again.
 
-tb_ctrl seeds its processes in the same way, with the FNV-1a hash of
-dv/ctrl/tb_ctrl_stream.sv. Its memory model and core stubs draw in always
-blocks, which cannot be seeded once at their start, so each of them draws
-from an object stream (stream_c, reached through randomize()). The streams
-are listed below.
+tb_ctrl seeds its processes with the same package (dv/tb/tb_stream_pkg.sv).
+Its memory model and core stubs draw in always blocks, which cannot be
+seeded once at their start, so each of them draws from an object stream
+(tb_stream, reached through randomize()). The streams are listed below.
 
 =========================  ===========================  ========================================
 Name                       Process                      What it draws

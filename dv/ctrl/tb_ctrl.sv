@@ -7,7 +7,7 @@
 module tb_ctrl;
   import alc_pkg::*;
   import tb_ctrl_axil_pkg::*;
-  import tb_ctrl_stream_pkg::*;
+  import tb_stream_pkg::*;
 
   localparam int unsigned NUM_CORES   = 4;
   localparam int unsigned MAX_COUPLES = 2048;
@@ -927,7 +927,7 @@ module tb_ctrl;
   `include "tb_ctrl_tests.svh"
 
   initial begin
-    seed_process("test");
+    tb_seed_process("test");
     axil.awvalid = 0;
     axil.wvalid  = 0;
     axil.bready  = 0;

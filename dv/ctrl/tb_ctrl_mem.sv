@@ -4,7 +4,7 @@
 
 module tb_ctrl_mem
   import alc_pkg::*;
-  import tb_ctrl_stream_pkg::*;
+  import tb_stream_pkg::*;
 (
   input  logic         clk_i,
   input  logic         rst_ni,
@@ -52,8 +52,8 @@ module tb_ctrl_mem
   int unsigned     reads_in_flight;
 
   // one stream per side, so read timing does not move write timing
-  stream_c         rd_stream = new("mem rd");
-  stream_c         wr_stream = new("mem wr");
+  tb_stream         rd_stream = new("mem rd");
+  tb_stream         wr_stream = new("mem wr");
 
   // ==========================================================================
   // Software access

@@ -17,7 +17,7 @@ CTRL_TESTS = regs ring0 reject addrend profswap cfull cwerr descerr abort abortd
 CTRL_RTL   = rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv rtl/alc_ram_1rw.sv rtl/alc_ram_1r1w.sv \
   rtl/alc_rem.sv rtl/alc_gcd.sv rtl/alc_csr_prof.sv rtl/alc_csr_ring.sv rtl/alc_csr.sv rtl/alc_jobq_fetch.sv \
   rtl/alc_jobq_valid_ends.sv rtl/alc_jobq_valid.sv rtl/alc_jobq_cmpl.sv rtl/alc_jobq.sv
-CTRL_TB    = dv/ctrl/tb_ctrl_stream.sv dv/tb/tb_axil_if.sv dv/ctrl/tb_ctrl_axil_pkg.sv dv/ctrl/tb_ctrl_mem.sv \
+CTRL_TB    = dv/tb/tb_stream_pkg.sv dv/tb/tb_axil_if.sv dv/ctrl/tb_ctrl_axil_pkg.sv dv/ctrl/tb_ctrl_mem.sv \
   dv/ctrl/tb_ctrl_core.sv dv/ctrl/tb_ctrl.sv
 
 .PHONY: build-ctrl test-ctrl

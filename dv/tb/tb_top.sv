@@ -7,6 +7,7 @@
 module tb_top
   import alc_pkg::*;
   import tb_pkg::*;
+  import tb_stream_pkg::*;
 #(
   parameter int unsigned NUM_CORES   = 2,
   parameter int unsigned MAX_COUPLES = 512
