@@ -460,7 +460,10 @@ count of 3,000 must expire at 9,000. A limit lowered to 6,000 at a count of
 7,000 after 6,000 cycles, must expire 4,000 cycles later. The record's
 write response must come between 32 cycles before the expiry and 1,000
 cycles after it, which tells the count kept from a count restarted by the
-write. In the runs so far it came 31 to 134 cycles after the expiry.
+write. In the runs so far it came 31 to 134 cycles after the expiry. On a
+build whose longest job is shorter than 20,000 cycles, as on the
+512-couple netlist of make gl-top, every count and limit is scaled to a
+twentieth of the job in place of 1,000 cycles.
 
 regs_irq_mask sets all eight IRQ_STATUS bits with IRQ_ENABLE clear and
 checks that irq_o stays low. It then enables each bit alone, and clears
@@ -568,7 +571,10 @@ from memory as section 7.1 of the interface lays them out and forming the
 channel values of decoder section 3.1.
 
 spec_out_layout decodes each stimulus twice, at mother rate and
-punctured, at N = 48, 62, 64, 65, 127, 128 and 1,023. Masks 3 to 5 of
+punctured, at N = 48, 62, 64, 65, 127, 128 and the largest N of the build
+less one (1,023 on the two-core test build), or less three where that is a
+multiple of the trellis period (509 on the 512-couple netlist of make
+gl-top). Masks 3 to 5 of
 each profile are drawn so that the punctured stream ends exactly on a beat
 and one value past and short of it. The decision and re-encoded images
 of interface section 7 are built from the final decisions and the

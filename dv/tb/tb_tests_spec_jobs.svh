@@ -596,9 +596,12 @@ class tb_tests_spec_jobs extends tb_tests_rules;
     for (int p = 0; p < 7; p++) begin
       tb_profile prof;
       int        n;
-      n    = (p < 6) ? sizes[p] : env.max_couples - 1;
       prof = new();
       prof.set_dvb_rcs(ALC_MIN_COUPLES);
+      n    = (p < 6) ? sizes[p] : env.max_couples - 1;
+
+      // N of a multiple of the trellis period has no circulation state
+      if (n % prof.period == 0) n -= 2;
       if (n != ALC_MIN_COUPLES) prof.random_perm(n);
       layout_masks(prof, n);
       env.program_profile(p, prof);

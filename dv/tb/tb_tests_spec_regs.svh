@@ -665,6 +665,7 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     longint held;
     longint length;
     int     mark;
+    longint unit;
     program_large(1);
     stop_consumer();
     fork
@@ -682,44 +683,48 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     length = record_b_cycle[mark] - job.start_cycle;
     tb_info($sformatf("job of %0d couples and 16 iterations: %0d cycles from dispatch to record",
                       job.n_couples, length));
-    if (length < 20000) tb_error("the job is too short for the watchdog cases");
 
-    // raised from 5000 to 9000 at a count of 3000, expiring at 9000
-    env.axil.write(ALC_REG_WDOG_LIMIT, 32'd5000);
+    // Counts are in units of 1000 cycles, or of a twentieth of a shorter
+    // job, as in the 512-couple netlist build.
+    unit = (length < 20000) ? length / 20 : 1000;
+    if (unit < 100) tb_error("the job is too short for the watchdog cases");
+
+    // raised from 5 to 9 units at a count of 3, expiring at 9
+    env.axil.write(ALC_REG_WDOG_LIMIT, 32'(5 * unit));
     job  = wdog_job(1'b1);
     mark = record_b_cycle.size();
     env.submit(job, 1);
     wait_dispatch(job);
-    wait_count(job, 3000);
-    timed_write(ALC_REG_WDOG_LIMIT, 32'd9000, rise);
-    wdog_record(job, mark, job.start_cycle + 9000, "limit raised to 9000 at a count of 3000");
+    wait_count(job, 3 * unit);
+    timed_write(ALC_REG_WDOG_LIMIT, 32'(9 * unit), rise);
+    wdog_record(job, mark, job.start_cycle + 9 * unit, $sformatf("limit raised to %0d at a count of %0d", 9 * unit, 3 * unit));
 
-    // lowered to 6000 at a count of 8000, expiring at once
+    // lowered to 6 units at a count of 8, expiring at once
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'hFFFF_FFFF);
     job  = wdog_job(1'b1);
     mark = record_b_cycle.size();
     env.submit(job, 2);
     wait_dispatch(job);
-    wait_count(job, 8000);
-    timed_write(ALC_REG_WDOG_LIMIT, 32'd6000, rise);
-    wdog_record(job, mark, rise, "limit lowered to 6000 at a count of 8000");
+    wait_count(job, 8 * unit);
+    timed_write(ALC_REG_WDOG_LIMIT, 32'(6 * unit), rise);
+    wdog_record(job, mark, rise, $sformatf("limit lowered to %0d at a count of %0d", 6 * unit, 8 * unit));
 
-    // 0 from a count of 3000 for 6000 cycles, then 7000
+    // 0 from a count of 3 units for 6 units, then 7
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'hFFFF_FFFF);
     job  = wdog_job(1'b1);
     mark = record_b_cycle.size();
     env.submit(job, 3);
     wait_dispatch(job);
-    wait_count(job, 3000);
+    wait_count(job, 3 * unit);
     timed_write(ALC_REG_WDOG_LIMIT, 32'h0, rise);
     held = rise - job.start_cycle;
-    env.wait_cycles(6000);
+    env.wait_cycles(6 * unit);
     if (record_b_cycle.size() > mark) begin
       tb_error("record written while WDOG_LIMIT was 0");
     end
-    timed_write(ALC_REG_WDOG_LIMIT, 32'd7000, rise);
-    wdog_record(job, mark, rise + 7000 - held,
-                $sformatf("limit 0 from a count of %0d for 6000 cycles, then 7000", held));
+    timed_write(ALC_REG_WDOG_LIMIT, 32'(7 * unit), rise);
+    wdog_record(job, mark, rise + 7 * unit - held,
+                $sformatf("limit 0 from a count of %0d for %0d cycles, then %0d", held, 6 * unit, 7 * unit));
 
     trace_run = 1'b0;
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0);
