@@ -202,7 +202,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | four replicas below the port rate | with four replicas the read port carries 0.83 beats per clock (bursts average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s. Clients that hold data back did not limit the reads in that run, because they never left the others fewer than 16 slots (`make perf-top TB_PLUSARGS=+READ_HOLD`) |
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
-| hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso block |
+| hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso and alc_slice blocks |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | layout memory | the detailed route of the alc_slice block peaked at 23.1 GB with 4 threads (`make pnr-slice`), at the limit of a 24 GB machine. That run had a 16 GB swap file, of which up to 8.7 GB was in use while other builds ran beside it. A run without swap was stopped by the kernel in detailed route at 21.7 GB |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
