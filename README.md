@@ -205,6 +205,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso and alc_slice blocks |
 | CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | layout memory | the detailed route of the alc_slice block peaked at 23.1 GB with 4 threads (`make pnr-slice`), at the limit of a 24 GB machine. That run had a 16 GB swap file, of which up to 8.7 GB was in use while other builds ran beside it. A run without swap was stopped by the kernel in detailed route at 21.7 GB |
+| top-level clock tree | the top level has not been laid out. A run of its flow over the two saved slices, stopped after clock tree synthesis without the timing repair of that step (`make pnr-top` with SKIP_CTS_REPAIR_TIMING=1 given to the flow, and the tree latency read with OpenSTA, outside the make targets), gave network latencies from 881 ps (a read buffer macro of alc_dma_rd) to 1,710 ps (the clock pin of a slice) at BC, and from 1,410 ps to 2,468 ps at WC, to which the slices add 445 ps inside. That is about 1.5 ns of skew between the top's own registers and the slices at one corner, within a 1,876 ps period, and far above the 400 ps and 150 ps port latencies of syn/config.mk. The tree has to be balanced against the internal latency of the slice blocks before the top can be laid out |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
 | register timing seen only through reads | RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only be seen through register reads, and the specification gives no cycle for AXI4-Lite read data, so regs_irq_latency checks them only to within two cycles at the top level. `make formal` proves on alc_csr that HALTED and PROD lead their IRQ_STATUS bits by one cycle and that the ring CTRL, the error capture and CWERR_SLOT change in the cycle of theirs, given the event timing of alc_jobq, which the jobq prio task proves (doc/verification.rst section 9.1). The path from the AXI4 write response to the event port is not proved. At the top level, regs_same_cycle fixes the error capture and the ring CTRL change of an abort that ends after a record to the cycle of IRQ_STATUS, through writes that meet that cycle. The CTRL change of an abort that ends two cycles after its own write is checked there only from the cycle after it, because two write responses of the register port come at least three cycles apart |
 | stimulus tied to RTL timing | each long-running top-level testbench process (the test sequence, the five channel loops of the AXI memory model, the completion consumer, the ring submitters of axi_rings_small and the table loop of regs_tables) draws from a stream of its own, seeded from +verilator+seed and a fixed name, and the AXI4-Lite driver draws from its own stream and gives the caller's stream state back, so memory latency, backpressure, register polling and record timing no longer move the jobs and profiles that a fixed-seed test draws. tb_ctrl does the same for its test sequence, the read and write sides of its memory model and each core stub. Still tied to timing are draws that a test makes a number of times that the design decides, the order in which processes take the shared tags and buffer addresses (axi_rings_small), the memory models' own draws and the other unit testbenches. The four top-level seed cases and prio_seed1079 of tb_ctrl keep their seeds but no longer replay the stimulus that failed, and the seeding rests on Verilator 5.052 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv (doc/verification.rst section 13) |
