@@ -1393,9 +1393,9 @@ used, so it survives test-slice.
 
 Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
 of the top testbench that no bus valid or ready is high in or just after
-reset. The check fires at cycle 0 in 16 of the 41 tests, while the units
-still hold their random initial state, so the kill rests on the seeds of
-those tests.
+reset. The check fired at cycle 0 in 16 of the 41 tests of the list when
+it was measured, while the units still held their random initial state, so
+the kill rests on the seeds of those tests.
 
 9. Job-queue proofs
 ===================

@@ -212,7 +212,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | abort and watchdog in one cycle | doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job in the cycle its watchdog expires. The expiry cycle cannot be seen at the ports, so spec_abort_race sweeps the abort across it cycle by cycle and checks one record per job, ABORTED up to one offset and TIMEOUT after it, and ABORT_DONE, but not which offset is the tie |
 | validation time | each descriptor that reaches the profile reads now takes about 24 cycles more, because the mask patterns are read twice and the stream lengths are formed step by step for the end check |
 | slice output budget behind rd_req_valid_o | the top logic behind the rd_req_valid_o pin of alc_slice (the alc_dma_rd request arbiter into the order FIFO of alc_jobq_fetch) takes 833 ps, over the 750 ps that the slice constraints leave for the far side of an output. The whole path has +458.7 ps before wires (`make pnr-synth-slice` and OpenSTA on the top synthesized with the slice as a black box). These port figures come from unplaced netlists with the tree latencies of the configs |
-| mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fires at cycle 0 in 16 of the 41 top-level tests on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
+| mutant kills that rest on seeds | row 59 is killed by the check that no bus valid is high in or just after reset, which fired at cycle 0 in 16 of the 41 top-level tests of the list when it was measured, on their seeds. Row 53 shows that no top-level test reaches the a-priori clip at -217 with an unsaturated result, which only test-siso checks |
 | abort windows seen through assertions | core abort_window and abort_window_crc sweep the abort cycle of a half over fixed windows around the end of each kind of half-iteration and around the free of an aborted half (doc/verification.rst section 3). On the RTL from before the two abort fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a job dispatched into a half whose permutation set-up was still being read) they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce, but the scoreboard sees wrong results only for the first and only in CRC mode, so a build without assertions would miss the second. The window after the last step of a decoder-1 pass is placed by the step count of doc/units.rst section 6, not by a port event |
 | alc_siso steps during a flush | in_ready_o of alc_siso does not look at its flush, so alc_siso relies on alc_core_ctrl never starting a half-iteration before idle_o, which only assertions check |
 | abort waits for the permutation | alc_perm is not cancelled with the fetch, so an abort just after a decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is discarded |
