@@ -934,30 +934,39 @@ total                       7,931        2,586
 
 The present design was run from a fresh clone with an empty HOME on the
 8-core machine, with 22 GB available and nothing else running. .ci/run
-chose 4 build jobs and 8 mutant jobs and passed in 1,273 s, with the times
-below.
+chose 4 build jobs and 8 mutant jobs and passed in 1,975 s, over the
+half-hour aim, with the times below. make test-top runs its 64 tests one
+after the other and sets the time of make test. The ten register and
+specification tests added since the run before took it from 269 s to
+507 s. make mutants took 953 s, because the rows that name test-top (57,
+59, 74 and 75) run its whole list, each test stopping at its first error,
+and took 405 s to 530 s each.
 
 ====================  ========  =====================================
 Target                Time (s)  Note
 ====================  ========  =====================================
-make lint                   26
-make test                  285  10 passed, 0 failed
-make test-model             17
-make test-ram               22
-make test-siso              36
-make test-core              65
-make test-dma               49
-make test-ctrl             129
-make test-slice             54
-make test-top              269
-make test-top-full         196
-make perf-top               89
-make elab                   50
-make formal                256
-make coverage               97
-make mutants               559  63 killed, rows 17, 60 and 64 waived
-total                    1,273
+make lint                   37
+make test                  507  10 passed, 0 failed
+make test-model             22
+make test-ram               28
+make test-siso              49
+make test-core             203
+make test-dma               69
+make test-ctrl             233
+make test-slice             75
+make test-top              507
+make test-top-full         293
+make perf-top              127
+make elab                   61
+make formal                281
+make coverage              129
+make mutants               953  63 killed, rows 17, 60 and 64 waived
+total                    1,975
 ====================  ========  =====================================
+
+The run before that, on the same machine and with the same job counts,
+passed in 1,273 s (lint 26 s, test 285 s, elab 50 s, formal 256 s,
+coverage 97 s, mutants 559 s).
 
 The per-target times of make test overlap, because make test runs its
 targets in up to four slots at once.

@@ -172,7 +172,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | depth at which a second higher-ring job is dispatched ahead of a watched descriptor, one core, two rings | step 114 | | `make formal-deep` |
 | proof: ring CTRL, error capture and CWERR_SLOT change in the cycle of their IRQ_STATUS bit, HALTED and PROD one cycle ahead of theirs (alc_csr) | proved by k-induction (smtbmc bitwuzla, depth 2), 2 s | | `make formal` |
 | mutants killed | 63 of 66, rows 17, 60 and 64 waived and proved equivalent (eqy and sby), 33 control and 33 datapath rows, at least one row in every file with logic and two in every such file over 300 lines | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,273 s (26, 285, 50, 256, 97 and 559 s), measured before the write proof allowed gaps. With gaps, the unbounded write proof and the priority and register proofs, `make formal` alone took 260 s on the machine shared with other work (load average 3 to 5) | 1,800 s | `.ci/run`, `make formal` |
+| CI run, fresh clone, 8 cores and 22 GB free: lint, test, elab, formal, coverage, mutants | 1,975 s (37, 507, 61, 281, 129 and 953 s) | 1,800 s | `.ci/run` |
 
 The accuracy study counts at least 100 frame errors at each point. Its
 6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
@@ -203,7 +203,7 @@ is known. None of them corrupts data or hangs the block in the tests run.
 | coverage gaps | Verilator puts no point on continuous assigns, and toggle coverage is not measured |
 | data registers without enables | the branch and pipeline data registers of alc_acs and alc_ext load every cycle to save cells, which costs dynamic power while no step is valid |
 | hold before layout | with an ideal clock and no wires, 372 flop-to-macro paths of a slice miss hold at the fast corner by up to 12.3 ps (`make timing-slice`), because the macro models ask 50 ps of hold at both corners. Flop-to-flop paths and ports hold by at least 19.6 ps. The layout flow buffers these paths, as it did in the alc_siso and alc_slice blocks |
-| CI time on a shared machine | `.ci/run` took 1,273 s on an 8-core machine with 22 GB free, within the half-hour aim, with nothing else running. Beside a layout run in detailed route it took about 2,050 s with the smaller test suite of an earlier version, because it then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
+| CI time over the half-hour aim | `.ci/run` took 1,975 s on an 8-core machine with 22 GB free and nothing else running, over the 1,800 s aim. make test-top runs its 64 tests one after the other (507 s), and the mutant rows that name test-top (57, 59, 74 and 75) run its whole list, 405 s to 530 s each, so make mutants took 953 s. Stopping a mutant run at the first failing test and running the top-level tests in more than one slot would bring it back under the aim. Beside a layout run in detailed route an earlier version took about 2,050 s, because the run then has 8 GB and 2 build jobs. doc/verification.rst section 7 gives the times of each target |
 | layout memory | the detailed route of the alc_slice block peaked at 23.1 GB with 4 threads (`make pnr-slice`), at the limit of a 24 GB machine. That run had a 16 GB swap file, of which up to 8.7 GB was in use while other builds ran beside it. A run without swap was stopped by the kernel in detailed route at 21.7 GB |
 | top-level clock tree | the top level has not been laid out. A run of its flow over the two saved slices, stopped after clock tree synthesis without the timing repair of that step (`make pnr-top` with SKIP_CTS_REPAIR_TIMING=1 given to the flow, and the tree latency read with OpenSTA, outside the make targets), gave network latencies from 881 ps (a read buffer macro of alc_dma_rd) to 1,710 ps (the clock pin of a slice) at BC, and from 1,410 ps to 2,468 ps at WC, to which the slices add 445 ps inside. That is about 1.5 ns of skew between the top's own registers and the slices at one corner, within a 1,876 ps period, and far above the 400 ps and 150 ps port latencies of syn/config.mk. The tree has to be balanced against the internal latency of the slice blocks before the top can be laid out |
 | abort under DISPATCH_HOLD | an abort completes only when the ring's passed descriptors can be validated and recorded. They queue in ring order behind the jobs that wait for dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a waiting job of another ring, in the second wait place or in validation, completes only after the hold is cleared and a core has taken the jobs ahead of it. doc/interface.rst section 9.3 states this, and abort_hold_order checks each wait order |
