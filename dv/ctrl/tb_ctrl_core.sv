@@ -26,7 +26,7 @@ module tb_ctrl_core
   longint unsigned half_due [2];
   int unsigned     order [$];
   longint unsigned cycle;
-  tb_stream         stream = new($sformatf("%m"));
+  tb_stream        stream = new($sformatf("%m"));
 
   // expected record of a finished stub job
   function automatic alc_record_t make_record(alc_job_ctx_t ctx, bit aborted);

@@ -52,8 +52,8 @@ module tb_ctrl_mem
   int unsigned     reads_in_flight;
 
   // one stream per side, so read timing does not move write timing
-  tb_stream         rd_stream = new("mem rd");
-  tb_stream         wr_stream = new("mem wr");
+  tb_stream        rd_stream = new("mem rd");
+  tb_stream        wr_stream = new("mem wr");
 
   // ==========================================================================
   // Software access

@@ -7,8 +7,7 @@
 #
 # prio_seed1079 no longer replays the run it was kept for, in which no ring 0
 # job overtook a waiting ring 3 job. Each process of tb_ctrl now draws from a
-# stream of its own, so the seed gives other jobs and core lengths, and the
-# stalled phase of prio no longer waits for that case.
+# stream of its own, so the seed gives other jobs and core lengths.
 CTRL_SEED_CASES := prio_seed1079:prio:1079
 
 # Folder, tests and sources of tb_ctrl. coverage builds the same sources.

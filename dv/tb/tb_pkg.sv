@@ -45,10 +45,6 @@ package tb_pkg;
     return core_names.size() - 1;
   endfunction
 
-  // ==========================================================================
-  // Random streams
-  // ==========================================================================
-
   `include "tb_axi_mem.svh"
   `include "tb_axil_drv.svh"
   `include "tb_profile.svh"

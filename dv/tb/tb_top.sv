@@ -231,7 +231,7 @@ module tb_top
   // The stop runs in a process of its own, because a fork in the test
   // sequence would take two draws from the test stream.
   initial begin
-    if (!$value$plusargs("ERROR_LIMIT=%d", error_limit)) error_limit = 1;
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
     @(error_limit_reached);
     tb_info($sformatf("stopped at error %0d, +ERROR_LIMIT=%0d", error_count, error_limit));
     end_test();
