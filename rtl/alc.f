@@ -2,6 +2,7 @@
 alc_pkg.sv
 alc_rst_sync.sv
 alc_fifo.sv
+alc_skid.sv
 alc_rr_arb.sv
 alc_ram_1rw.sv
 alc_ram_1r1w.sv
@@ -39,4 +40,5 @@ alc_enc_acc.sv
 alc_enc.sv
 alc_out.sv
 alc_slice.sv
+alc_shared.sv
 alc_top.sv

@@ -45,6 +45,38 @@ module alc_slice
   typedef logic [ALC_WDOG_W-1:0] wdog_count_t;
 
   // ==========================================================================
+  // Port registers
+  // ==========================================================================
+
+  logic                                  disp_valid_q;
+  alc_job_ctx_t                          disp_ctx_q;
+  logic                                  disp_ready_q;
+  logic                                  core_disp_ready;
+  logic                                  core_idle;
+  logic                                  core_busy;
+  logic                                  idle_q;
+  logic                                  busy_q;
+  logic            [  ALC_NUM_RINGS-1:0] abort_ring_q;
+  logic                                  wr_rsp_valid_q;
+  logic                                  wr_rsp_err_q;
+
+  logic                                  rec_valid;
+  logic                                  rec_ready;
+  alc_record_t                           rec;
+  logic                                  derm_rd_req_valid;
+  logic                                  derm_rd_req_ready;
+  alc_mem_req_t                          derm_rd_req;
+  logic                                  derm_rd_valid;
+  logic                                  derm_rd_ready;
+  alc_rd_beat_t                          derm_rd_beat;
+  logic                                  out_wr_req_valid;
+  logic                                  out_wr_req_ready;
+  alc_mem_req_t                          out_wr_req;
+  logic                                  out_wr_valid;
+  logic                                  out_wr_ready;
+  alc_wr_beat_t                          out_wr_beat;
+
+  // ==========================================================================
   // Load port
   // ==========================================================================
 
@@ -151,9 +183,133 @@ module alc_slice
   logic                                  drain_abort;
   alc_status_e                           drain_abort_status;
 
-  assign dispatch   = disp_valid_i && disp_ready_o;
+  assign dispatch   = disp_valid_q && core_disp_ready;
   assign drain_take = drain_valid && drain_ready;
-  assign rec_take   = rec_valid_o && rec_ready_i;
+  assign rec_take   = rec_valid && rec_ready;
+
+  // ==========================================================================
+  // Dispatch and status ports
+  // ==========================================================================
+
+  // A job is taken into disp_ctx_q only while disp_ready_o is high, and the
+  // core takes it from there in the next cycle. Ready falls for the cycles a
+  // job is on its way in, so it never promises a half twice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_valid_q <= 1'b0;
+      disp_ready_q <= 1'b0;
+      idle_q       <= 1'b0;
+      busy_q       <= 1'b0;
+      abort_ring_q <= '0;
+      limit_q      <= '0;
+    end else begin
+      if (disp_valid_i) begin
+        disp_valid_q <= 1'b1;
+      end else if (dispatch) begin
+        disp_valid_q <= 1'b0;
+      end
+      disp_ready_q <= core_disp_ready && !disp_valid_i && !disp_valid_q;
+      idle_q       <= core_idle && !disp_valid_i && !disp_valid_q;
+      busy_q       <= core_busy || disp_valid_i || disp_valid_q;
+      abort_ring_q <= abort_ring_i;
+      limit_q      <= wdog_limit_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_valid_i) begin
+      disp_ctx_q <= disp_ctx_i;
+    end
+  end
+
+  assign disp_ready_o = disp_ready_q;
+  assign idle_o       = idle_q;
+  assign busy_o       = busy_q;
+
+  // ==========================================================================
+  // Memory ports
+  // ==========================================================================
+
+  alc_skid #(
+    .WIDTH($bits(alc_mem_req_t))
+  ) u_rd_req_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (derm_rd_req_valid),
+    .in_ready_o (derm_rd_req_ready),
+    .in_data_i  (derm_rd_req),
+    .out_valid_o(rd_req_valid_o),
+    .out_ready_i(rd_req_ready_i),
+    .out_data_o (rd_req_o)
+  );
+
+  alc_skid #(
+    .WIDTH($bits(alc_rd_beat_t))
+  ) u_rd_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rd_valid_i),
+    .in_ready_o (rd_ready_o),
+    .in_data_i  (rd_beat_i),
+    .out_valid_o(derm_rd_valid),
+    .out_ready_i(derm_rd_ready),
+    .out_data_o (derm_rd_beat)
+  );
+
+  alc_skid #(
+    .WIDTH($bits(alc_mem_req_t))
+  ) u_wr_req_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (out_wr_req_valid),
+    .in_ready_o (out_wr_req_ready),
+    .in_data_i  (out_wr_req),
+    .out_valid_o(wr_req_valid_o),
+    .out_ready_i(wr_req_ready_i),
+    .out_data_o (wr_req_o)
+  );
+
+  alc_skid #(
+    .WIDTH($bits(alc_wr_beat_t))
+  ) u_wr_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (out_wr_valid),
+    .in_ready_o (out_wr_ready),
+    .in_data_i  (out_wr_beat),
+    .out_valid_o(wr_valid_o),
+    .out_ready_i(wr_ready_i),
+    .out_data_o (wr_beat_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rsp_valid_q <= 1'b0;
+      wr_rsp_err_q   <= 1'b0;
+    end else begin
+      wr_rsp_valid_q <= wr_rsp_valid_i;
+      wr_rsp_err_q   <= wr_rsp_err_i;
+    end
+  end
+
+  // ==========================================================================
+  // Record port
+  // ==========================================================================
+
+  // A record is handed over when it enters the skid buffer, which ends the
+  // watchdog of its job.
+  alc_skid #(
+    .WIDTH($bits(alc_record_t))
+  ) u_rec_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rec_valid),
+    .in_ready_o (rec_ready),
+    .in_data_i  (rec),
+    .out_valid_o(rec_valid_o),
+    .out_ready_i(rec_ready_i),
+    .out_data_o (rec_o)
+  );
 
   // Halves are dispatched in strict alternation, as in the core.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,26 +320,18 @@ module alc_slice
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_q <= '0;
-    end else begin
-      limit_q <= wdog_limit_i;
-    end
-  end
-
   // The count stops at the limit and holds while the job waits for the
   // decoder, for the drain units of the other half or for record space.
   always_comb begin
     for (int half = 0; half < NumHalves; half++) begin
       logic other_draining;
       other_draining = (half_state[1-half] == ALC_HALF_DRAINING);
-      offered[half] = rec_valid_o && (drain_ptr == 1'(half));
+      offered[half] = rec_valid && (drain_ptr == 1'(half));
       paused[half]   = (half_state[half] == ALC_HALF_READY) ||
                        ((half_state[half] == ALC_HALF_DECODED) && other_draining) ||
-                       (offered[half] && !rec_ready_i);
+                       (offered[half] && !rec_ready);
       killable[half] = pending_q[half] && !kill_q[half] && !offered[half];
-      ring_hit[half] = killable[half] && abort_ring_i[ring_q[half]];
+      ring_hit[half] = killable[half] && abort_ring_q[ring_q[half]];
       expire[half] = killable[half] && (limit_q != '0) && (count_q[half] >= limit_q);
       counting[half] = pending_q[half] && !kill_q[half] && !paused[half] &&
                        (limit_q != '0) && (count_q[half] < limit_q);
@@ -206,7 +354,7 @@ module alc_slice
           pending_q[half] <= 1'b1;
           kill_q[half]    <= 1'b0;
           timeout_q[half] <= 1'b0;
-          ring_q[half]    <= disp_ctx_i.ring;
+          ring_q[half]    <= disp_ctx_q.ring;
           count_q[half]   <= '0;
         end else begin
           count_q[half] <= count_d[half];
@@ -244,12 +392,12 @@ module alc_slice
     .load_done_o   (load_done),
     .load_status_o (load_status),
     .abort_i       (load_abort),
-    .rd_req_valid_o(rd_req_valid_o),
-    .rd_req_ready_i(rd_req_ready_i),
-    .rd_req_o      (rd_req_o),
-    .rd_valid_i    (rd_valid_i),
-    .rd_ready_o    (rd_ready_o),
-    .rd_beat_i     (rd_beat_i)
+    .rd_req_valid_o(derm_rd_req_valid),
+    .rd_req_ready_i(derm_rd_req_ready),
+    .rd_req_o      (derm_rd_req),
+    .rd_valid_i    (derm_rd_valid),
+    .rd_ready_o    (derm_rd_ready),
+    .rd_beat_i     (derm_rd_beat)
   );
 
   // The monitor outputs feed a testbench monitor bound inside alc_core.
@@ -258,11 +406,11 @@ module alc_slice
   ) u_core (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .disp_valid_i      (disp_valid_i),
-    .disp_ready_o      (disp_ready_o),
-    .disp_ctx_i        (disp_ctx_i),
-    .idle_o            (idle_o),
-    .busy_o            (busy_o),
+    .disp_valid_i      (disp_valid_q),
+    .disp_ready_o      (core_disp_ready),
+    .disp_ctx_i        (disp_ctx_q),
+    .idle_o            (core_idle),
+    .busy_o            (core_busy),
     .load_valid_o      (load_valid),
     .load_ready_i      (load_ready),
     .load_ctx_o        (load_ctx),
@@ -397,17 +545,17 @@ module alc_slice
     .sum_ready_o      (sum_ready),
     .sum_end_err_i    (sum_end_err),
     .sum_chan_errors_i(sum_chan_errors),
-    .wr_req_valid_o   (wr_req_valid_o),
-    .wr_req_ready_i   (wr_req_ready_i),
-    .wr_req_o         (wr_req_o),
-    .wr_valid_o       (wr_valid_o),
-    .wr_ready_i       (wr_ready_i),
-    .wr_beat_o        (wr_beat_o),
-    .wr_rsp_valid_i   (wr_rsp_valid_i),
-    .wr_rsp_err_i     (wr_rsp_err_i),
-    .rec_valid_o      (rec_valid_o),
-    .rec_ready_i      (rec_ready_i),
-    .rec_o            (rec_o),
+    .wr_req_valid_o   (out_wr_req_valid),
+    .wr_req_ready_i   (out_wr_req_ready),
+    .wr_req_o         (out_wr_req),
+    .wr_valid_o       (out_wr_valid),
+    .wr_ready_i       (out_wr_ready),
+    .wr_beat_o        (out_wr_beat),
+    .wr_rsp_valid_i   (wr_rsp_valid_q),
+    .wr_rsp_err_i     (wr_rsp_err_q),
+    .rec_valid_o      (rec_valid),
+    .rec_ready_i      (rec_ready),
+    .rec_o            (rec),
     .drain_done_o     (drain_done),
     .abort_i          (drain_abort),
     .abort_status_i   (drain_abort_status)
@@ -417,7 +565,8 @@ module alc_slice
   // Assertions
   // ==========================================================================
 
-  `ALC_ASSERT_HANDSHAKE(a_slice_disp_hold, disp_valid_i, disp_ready_o, disp_ctx_i)
+  `ALC_ASSERT_IMPLY(a_slice_disp_promised, disp_valid_i, disp_ready_o)
+  `ALC_ASSERT_IMPLY(a_slice_disp_taken, disp_valid_q, core_disp_ready)
   `ALC_ASSERT_HANDSHAKE(a_slice_rec_hold, rec_valid_o, rec_ready_i, rec_o)
   `ALC_ASSERT_HANDSHAKE(a_slice_rd_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ALC_ASSERT_HANDSHAKE(a_slice_wr_req_hold, wr_req_valid_o, wr_req_ready_i, wr_req_o)
@@ -427,10 +576,10 @@ module alc_slice
   // one record per dispatched job
   `ALC_ASSERT_IMPLY(a_slice_disp_free, dispatch,
                     !pending_q[disp_ptr_q] && (half_state[disp_ptr_q] == ALC_HALF_FREE))
-  `ALC_ASSERT_IMPLY(a_slice_rec_pending, rec_valid_o, pending_q[drain_ptr])
-  `ALC_ASSERT_IMPLY(a_slice_rec_ring, rec_valid_o, rec_o.ring == ring_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_rec_pending, rec_valid, pending_q[drain_ptr])
+  `ALC_ASSERT_IMPLY(a_slice_rec_ring, rec_valid, rec.ring == ring_q[drain_ptr])
   `ALC_ASSERT_IMPLY(a_slice_free_after_rec, drain_done, !pending_q[drain_ptr])
-  `ALC_ASSERT_IMPLY(a_slice_pending_busy, pending_q != '0, busy_o)
+  `ALC_ASSERT_IMPLY(a_slice_pending_busy, pending_q != '0, core_busy)
 
   // watchdog paused
   `ALC_ASSERT_IMPLY(a_slice_wdog_pause0, paused[0] && !dispatch, count_d[0] == count_q[0])
@@ -442,8 +591,8 @@ module alc_slice
   `ALC_ASSERT_IMPLY(a_slice_drain_abort_own, drain_valid && (drain_status == ALC_ST_ABORTED),
                     kill_q[drain_ptr])
   `ALC_ASSERT_IMPLY(
-    a_slice_rec_abort_own, rec_valid_o && (rec_o.status inside {ALC_ST_ABORTED, ALC_ST_TIMEOUT}),
-    kill_q[drain_ptr] && (rec_o.status == (timeout_q[drain_ptr] ? ALC_ST_TIMEOUT : ALC_ST_ABORTED)))
+    a_slice_rec_abort_own, rec_valid && (rec.status inside {ALC_ST_ABORTED, ALC_ST_TIMEOUT}),
+    kill_q[drain_ptr] && (rec.status == (timeout_q[drain_ptr] ? ALC_ST_TIMEOUT : ALC_ST_ABORTED)))
   `ALC_ASSERT_IMPLY(a_slice_kill_pending0, kill_q[0], pending_q[0])
   `ALC_ASSERT_IMPLY(a_slice_kill_pending1, kill_q[1], pending_q[1])
 
