@@ -69,7 +69,10 @@ module alc_jobq
   output logic         [ALC_NUM_RINGS-1:0] abort_ring_o
 );
 
-  localparam int unsigned MaxInFlight = 2 * NUM_CORES + 8;
+  // A core holds two jobs in its halves and up to four finished records in
+  // the skid buffers between its drain units and alc_jobq_cmpl.
+  localparam int unsigned CoreJobs = 2 + 4;
+  localparam int unsigned MaxInFlight = CoreJobs * NUM_CORES + 8;
   localparam int unsigned JobCountWidth = $clog2(MaxInFlight + 1);
   localparam int unsigned CoreWidth = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned BeatWidth = $clog2(ALC_DESC_BEATS);

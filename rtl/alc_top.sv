@@ -70,286 +70,121 @@ module alc_top
   output logic                  irq_o
 );
 
-  localparam int unsigned NumClients = NUM_CORES + 1;
-  localparam int unsigned ProfAddrWidth = ALC_PROFILE_W + 7;
-
   // ==========================================================================
-  // Reset
+  // Shared units
   // ==========================================================================
 
-  logic rst_n;
-
-  alc_rst_sync #(
-    .STAGES(2)
-  ) u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
-  );
-
-  // ==========================================================================
-  // Bus handshakes held off during reset
-  // ==========================================================================
-
-  // Every valid and ready crossing the boundary is gated with the
-  // synchronized reset, so no transfer completes while any unit is in reset
-  // or in the two cycles after rst_ni rises.
-  logic axil_awvalid;
-  logic axil_awready;
-  logic axil_wvalid;
-  logic axil_wready;
-  logic axil_bvalid;
-  logic axil_bready;
-  logic axil_arvalid;
-  logic axil_arready;
-  logic axil_rvalid;
-  logic axil_rready;
-  logic axi_awvalid;
-  logic axi_awready;
-  logic axi_wvalid;
-  logic axi_wready;
-  logic axi_bvalid;
-  logic axi_bready;
-  logic axi_arvalid;
-  logic axi_arready;
-  logic axi_rvalid;
-  logic axi_rready;
-
-  assign axil_awvalid     = s_axil_awvalid_i && rst_n;
-  assign s_axil_awready_o = axil_awready && rst_n;
-  assign axil_wvalid      = s_axil_wvalid_i && rst_n;
-  assign s_axil_wready_o  = axil_wready && rst_n;
-  assign s_axil_bvalid_o  = axil_bvalid && rst_n;
-  assign axil_bready      = s_axil_bready_i && rst_n;
-  assign axil_arvalid     = s_axil_arvalid_i && rst_n;
-  assign s_axil_arready_o = axil_arready && rst_n;
-  assign s_axil_rvalid_o  = axil_rvalid && rst_n;
-  assign axil_rready      = s_axil_rready_i && rst_n;
-
-  assign m_axi_awvalid_o  = axi_awvalid && rst_n;
-  assign axi_awready      = m_axi_awready_i && rst_n;
-  assign m_axi_wvalid_o   = axi_wvalid && rst_n;
-  assign axi_wready       = m_axi_wready_i && rst_n;
-  assign axi_bvalid       = m_axi_bvalid_i && rst_n;
-  assign m_axi_bready_o   = axi_bready && rst_n;
-  assign m_axi_arvalid_o  = axi_arvalid && rst_n;
-  assign axi_arready      = m_axi_arready_i && rst_n;
-  assign axi_rvalid       = m_axi_rvalid_i && rst_n;
-  assign m_axi_rready_o   = axi_rready && rst_n;
-
-  // ==========================================================================
-  // Registers and job queue
-  // ==========================================================================
-
-  alc_ring_cfg_t  [   ALC_NUM_RINGS-1:0] ring_cfg;
-  alc_ring_stat_t [   ALC_NUM_RINGS-1:0] ring_stat;
-  logic           [   ALC_NUM_RINGS-1:0] ring_reads_pending;
-  logic           [   ALC_NUM_RINGS-1:0] ring_clear;
-  alc_cring_cfg_t                        cring_cfg;
-  logic           [      ALC_SLOT_W-1:0] cring_prod;
-  logic                                  cring_clear;
-  logic                                  dispatch_hold;
-  logic                                  prof_rd_valid;
-  logic                                  prof_rd_ready;
-  logic           [   ProfAddrWidth-1:0] prof_rd_addr;
-  logic                                  prof_rd_data_valid;
-  logic           [ ALC_LITE_DATA_W-1:0] prof_rd_data;
-  logic           [ALC_NUM_PROFILES-1:0] prof_enabled;
-  logic                                  prof_take;
-  logic           [   ALC_PROFILE_W-1:0] prof_take_idx;
-  logic                                  prof_drop;
-  logic           [   ALC_PROFILE_W-1:0] prof_drop_idx;
-  logic           [      ALC_WDOG_W-1:0] wdog_limit;
-  alc_irq_event_t                        irq_event;
-  alc_err_event_t                        err_event;
-  logic                                  cwerr_clear;
-  logic           [       NUM_CORES-1:0] core_busy;
-
-  alc_csr #(
-    .NUM_CORES  (NUM_CORES),
-    .MAX_COUPLES(MAX_COUPLES),
-    .ADDR_WIDTH (ADDR_WIDTH)
-  ) u_csr (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .s_axil_awvalid_i    (axil_awvalid),
-    .s_axil_awready_o    (axil_awready),
-    .s_axil_awaddr_i     (s_axil_awaddr_i),
-    .s_axil_awprot_i     (s_axil_awprot_i),
-    .s_axil_wvalid_i     (axil_wvalid),
-    .s_axil_wready_o     (axil_wready),
-    .s_axil_wdata_i      (s_axil_wdata_i),
-    .s_axil_wstrb_i      (s_axil_wstrb_i),
-    .s_axil_bvalid_o     (axil_bvalid),
-    .s_axil_bready_i     (axil_bready),
-    .s_axil_bresp_o      (s_axil_bresp_o),
-    .s_axil_arvalid_i    (axil_arvalid),
-    .s_axil_arready_o    (axil_arready),
-    .s_axil_araddr_i     (s_axil_araddr_i),
-    .s_axil_arprot_i     (s_axil_arprot_i),
-    .s_axil_rvalid_o     (axil_rvalid),
-    .s_axil_rready_i     (axil_rready),
-    .s_axil_rdata_o      (s_axil_rdata_o),
-    .s_axil_rresp_o      (s_axil_rresp_o),
-    .ring_cfg_o          (ring_cfg),
-    .ring_stat_i         (ring_stat),
-    .ring_reads_pending_i(ring_reads_pending),
-    .ring_clear_o        (ring_clear),
-    .cring_cfg_o         (cring_cfg),
-    .cring_prod_i        (cring_prod),
-    .cring_clear_o       (cring_clear),
-    .dispatch_hold_o     (dispatch_hold),
-    .prof_rd_valid_i     (prof_rd_valid),
-    .prof_rd_ready_o     (prof_rd_ready),
-    .prof_rd_addr_i      (prof_rd_addr),
-    .prof_rd_data_valid_o(prof_rd_data_valid),
-    .prof_rd_data_o      (prof_rd_data),
-    .prof_enabled_o      (prof_enabled),
-    .prof_take_i         (prof_take),
-    .prof_take_idx_i     (prof_take_idx),
-    .prof_drop_i         (prof_drop),
-    .prof_drop_idx_i     (prof_drop_idx),
-    .wdog_limit_o        (wdog_limit),
-    .irq_event_i         (irq_event),
-    .err_event_i         (err_event),
-    .cwerr_clear_o       (cwerr_clear),
-    .core_busy_i         (core_busy),
-    .irq_o               (irq_o)
-  );
-
-  logic         [   NumClients-1:0] rd_req_valid;
-  logic         [   NumClients-1:0] rd_req_ready;
-  alc_mem_req_t [   NumClients-1:0] rd_req;
-  logic         [   NumClients-1:0] rd_valid;
-  logic         [   NumClients-1:0] rd_ready;
-  alc_rd_beat_t [   NumClients-1:0] rd_beat;
-  logic         [   NumClients-1:0] wr_req_valid;
-  logic         [   NumClients-1:0] wr_req_ready;
-  alc_mem_req_t [   NumClients-1:0] wr_req;
-  logic         [   NumClients-1:0] wr_valid;
-  logic         [   NumClients-1:0] wr_ready;
-  alc_wr_beat_t [   NumClients-1:0] wr_beat;
-  logic         [   NumClients-1:0] wr_rsp_valid;
-  logic         [   NumClients-1:0] wr_rsp_err;
-
+  logic                             rst_n;
   logic         [    NUM_CORES-1:0] disp_valid;
   logic         [    NUM_CORES-1:0] disp_ready;
   alc_job_ctx_t                     disp_ctx;
   logic         [    NUM_CORES-1:0] core_idle;
+  logic         [    NUM_CORES-1:0] core_busy;
   logic         [    NUM_CORES-1:0] rec_valid;
   logic         [    NUM_CORES-1:0] rec_ready;
   alc_record_t  [    NUM_CORES-1:0] rec;
   logic         [ALC_NUM_RINGS-1:0] abort_ring;
+  logic         [   ALC_WDOG_W-1:0] wdog_limit;
+  logic         [    NUM_CORES-1:0] rd_req_valid;
+  logic         [    NUM_CORES-1:0] rd_req_ready;
+  alc_mem_req_t [    NUM_CORES-1:0] rd_req;
+  logic         [    NUM_CORES-1:0] rd_valid;
+  logic         [    NUM_CORES-1:0] rd_ready;
+  alc_rd_beat_t [    NUM_CORES-1:0] rd_beat;
+  logic         [    NUM_CORES-1:0] wr_req_valid;
+  logic         [    NUM_CORES-1:0] wr_req_ready;
+  alc_mem_req_t [    NUM_CORES-1:0] wr_req;
+  logic         [    NUM_CORES-1:0] wr_valid;
+  logic         [    NUM_CORES-1:0] wr_ready;
+  alc_wr_beat_t [    NUM_CORES-1:0] wr_beat;
+  logic         [    NUM_CORES-1:0] wr_rsp_valid;
+  logic         [    NUM_CORES-1:0] wr_rsp_err;
 
-  alc_jobq #(
+  alc_shared #(
     .NUM_CORES  (NUM_CORES),
     .MAX_COUPLES(MAX_COUPLES),
     .ADDR_WIDTH (ADDR_WIDTH)
-  ) u_jobq (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .ring_cfg_i          (ring_cfg),
-    .ring_stat_o         (ring_stat),
-    .ring_reads_pending_o(ring_reads_pending),
-    .ring_clear_i        (ring_clear),
-    .cring_cfg_i         (cring_cfg),
-    .cring_prod_o        (cring_prod),
-    .cring_clear_i       (cring_clear),
-    .dispatch_hold_i     (dispatch_hold),
-    .cwerr_clear_i       (cwerr_clear),
-    .irq_event_o         (irq_event),
-    .err_event_o         (err_event),
-    .prof_rd_valid_o     (prof_rd_valid),
-    .prof_rd_ready_i     (prof_rd_ready),
-    .prof_rd_addr_o      (prof_rd_addr),
-    .prof_rd_data_valid_i(prof_rd_data_valid),
-    .prof_rd_data_i      (prof_rd_data),
-    .prof_enabled_i      (prof_enabled),
-    .prof_take_o         (prof_take),
-    .prof_take_idx_o     (prof_take_idx),
-    .prof_drop_o         (prof_drop),
-    .prof_drop_idx_o     (prof_drop_idx),
-    .rd_req_valid_o      (rd_req_valid[0]),
-    .rd_req_ready_i      (rd_req_ready[0]),
-    .rd_req_o            (rd_req[0]),
-    .rd_valid_i          (rd_valid[0]),
-    .rd_ready_o          (rd_ready[0]),
-    .rd_beat_i           (rd_beat[0]),
-    .wr_req_valid_o      (wr_req_valid[0]),
-    .wr_req_ready_i      (wr_req_ready[0]),
-    .wr_req_o            (wr_req[0]),
-    .wr_valid_o          (wr_valid[0]),
-    .wr_ready_i          (wr_ready[0]),
-    .wr_beat_o           (wr_beat[0]),
-    .wr_rsp_valid_i      (wr_rsp_valid[0]),
-    .wr_rsp_err_i        (wr_rsp_err[0]),
-    .disp_valid_o        (disp_valid),
-    .disp_ready_i        (disp_ready),
-    .disp_ctx_o          (disp_ctx),
-    .idle_i              (core_idle),
-    .rec_valid_i         (rec_valid),
-    .rec_ready_o         (rec_ready),
-    .rec_i               (rec),
-    .abort_ring_o        (abort_ring)
-  );
-
-  // ==========================================================================
-  // Memory port
-  // ==========================================================================
-
-  alc_dma #(
-    .NUM_CLIENTS(NumClients),
-    .ADDR_WIDTH (ADDR_WIDTH)
-  ) u_dma (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .rd_req_valid_i (rd_req_valid),
-    .rd_req_ready_o (rd_req_ready),
-    .rd_req_i       (rd_req),
-    .rd_valid_o     (rd_valid),
-    .rd_ready_i     (rd_ready),
-    .rd_beat_o      (rd_beat),
-    .wr_req_valid_i (wr_req_valid),
-    .wr_req_ready_o (wr_req_ready),
-    .wr_req_i       (wr_req),
-    .wr_valid_i     (wr_valid),
-    .wr_ready_o     (wr_ready),
-    .wr_beat_i      (wr_beat),
-    .wr_rsp_valid_o (wr_rsp_valid),
-    .wr_rsp_err_o   (wr_rsp_err),
-    .m_axi_awvalid_o(axi_awvalid),
-    .m_axi_awready_i(axi_awready),
-    .m_axi_awid_o   (m_axi_awid_o),
-    .m_axi_awaddr_o (m_axi_awaddr_o),
-    .m_axi_awlen_o  (m_axi_awlen_o),
-    .m_axi_awsize_o (m_axi_awsize_o),
-    .m_axi_awburst_o(m_axi_awburst_o),
-    .m_axi_awcache_o(m_axi_awcache_o),
-    .m_axi_awprot_o (m_axi_awprot_o),
-    .m_axi_wvalid_o (axi_wvalid),
-    .m_axi_wready_i (axi_wready),
-    .m_axi_wdata_o  (m_axi_wdata_o),
-    .m_axi_wstrb_o  (m_axi_wstrb_o),
-    .m_axi_wlast_o  (m_axi_wlast_o),
-    .m_axi_bvalid_i (axi_bvalid),
-    .m_axi_bready_o (axi_bready),
-    .m_axi_bid_i    (m_axi_bid_i),
-    .m_axi_bresp_i  (m_axi_bresp_i),
-    .m_axi_arvalid_o(axi_arvalid),
-    .m_axi_arready_i(axi_arready),
-    .m_axi_arid_o   (m_axi_arid_o),
-    .m_axi_araddr_o (m_axi_araddr_o),
-    .m_axi_arlen_o  (m_axi_arlen_o),
-    .m_axi_arsize_o (m_axi_arsize_o),
-    .m_axi_arburst_o(m_axi_arburst_o),
-    .m_axi_arcache_o(m_axi_arcache_o),
-    .m_axi_arprot_o (m_axi_arprot_o),
-    .m_axi_rvalid_i (axi_rvalid),
-    .m_axi_rready_o (axi_rready),
-    .m_axi_rid_i    (m_axi_rid_i),
-    .m_axi_rdata_i  (m_axi_rdata_i),
-    .m_axi_rresp_i  (m_axi_rresp_i),
-    .m_axi_rlast_i  (m_axi_rlast_i)
+  ) u_shared (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rst_no          (rst_n),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_awprot_i (s_axil_awprot_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_araddr_i (s_axil_araddr_i),
+    .s_axil_arprot_i (s_axil_arprot_i),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awready_i (m_axi_awready_i),
+    .m_axi_awid_o    (m_axi_awid_o),
+    .m_axi_awaddr_o  (m_axi_awaddr_o),
+    .m_axi_awlen_o   (m_axi_awlen_o),
+    .m_axi_awsize_o  (m_axi_awsize_o),
+    .m_axi_awburst_o (m_axi_awburst_o),
+    .m_axi_awcache_o (m_axi_awcache_o),
+    .m_axi_awprot_o  (m_axi_awprot_o),
+    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wready_i  (m_axi_wready_i),
+    .m_axi_wdata_o   (m_axi_wdata_o),
+    .m_axi_wstrb_o   (m_axi_wstrb_o),
+    .m_axi_wlast_o   (m_axi_wlast_o),
+    .m_axi_bvalid_i  (m_axi_bvalid_i),
+    .m_axi_bready_o  (m_axi_bready_o),
+    .m_axi_bid_i     (m_axi_bid_i),
+    .m_axi_bresp_i   (m_axi_bresp_i),
+    .m_axi_arvalid_o (m_axi_arvalid_o),
+    .m_axi_arready_i (m_axi_arready_i),
+    .m_axi_arid_o    (m_axi_arid_o),
+    .m_axi_araddr_o  (m_axi_araddr_o),
+    .m_axi_arlen_o   (m_axi_arlen_o),
+    .m_axi_arsize_o  (m_axi_arsize_o),
+    .m_axi_arburst_o (m_axi_arburst_o),
+    .m_axi_arcache_o (m_axi_arcache_o),
+    .m_axi_arprot_o  (m_axi_arprot_o),
+    .m_axi_rvalid_i  (m_axi_rvalid_i),
+    .m_axi_rready_o  (m_axi_rready_o),
+    .m_axi_rid_i     (m_axi_rid_i),
+    .m_axi_rdata_i   (m_axi_rdata_i),
+    .m_axi_rresp_i   (m_axi_rresp_i),
+    .m_axi_rlast_i   (m_axi_rlast_i),
+    .irq_o           (irq_o),
+    .disp_valid_o    (disp_valid),
+    .disp_ready_i    (disp_ready),
+    .disp_ctx_o      (disp_ctx),
+    .idle_i          (core_idle),
+    .busy_i          (core_busy),
+    .rec_valid_i     (rec_valid),
+    .rec_ready_o     (rec_ready),
+    .rec_i           (rec),
+    .abort_ring_o    (abort_ring),
+    .wdog_limit_o    (wdog_limit),
+    .rd_req_valid_i  (rd_req_valid),
+    .rd_req_ready_o  (rd_req_ready),
+    .rd_req_i        (rd_req),
+    .rd_valid_o      (rd_valid),
+    .rd_ready_i      (rd_ready),
+    .rd_beat_o       (rd_beat),
+    .wr_req_valid_i  (wr_req_valid),
+    .wr_req_ready_o  (wr_req_ready),
+    .wr_req_i        (wr_req),
+    .wr_valid_i      (wr_valid),
+    .wr_ready_o      (wr_ready),
+    .wr_beat_i       (wr_beat),
+    .wr_rsp_valid_o  (wr_rsp_valid),
+    .wr_rsp_err_o    (wr_rsp_err)
   );
 
   // ==========================================================================
@@ -357,8 +192,6 @@ module alc_top
   // ==========================================================================
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
-    logic busy;
-
     alc_slice #(
       .MAX_COUPLES(MAX_COUPLES)
     ) u_slice (
@@ -368,29 +201,27 @@ module alc_top
       .disp_ready_o  (disp_ready[core]),
       .disp_ctx_i    (disp_ctx),
       .idle_o        (core_idle[core]),
-      .busy_o        (busy),
+      .busy_o        (core_busy[core]),
       .rec_valid_o   (rec_valid[core]),
       .rec_ready_i   (rec_ready[core]),
       .rec_o         (rec[core]),
       .abort_ring_i  (abort_ring),
       .wdog_limit_i  (wdog_limit),
-      .rd_req_valid_o(rd_req_valid[core+1]),
-      .rd_req_ready_i(rd_req_ready[core+1]),
-      .rd_req_o      (rd_req[core+1]),
-      .rd_valid_i    (rd_valid[core+1]),
-      .rd_ready_o    (rd_ready[core+1]),
-      .rd_beat_i     (rd_beat[core+1]),
-      .wr_req_valid_o(wr_req_valid[core+1]),
-      .wr_req_ready_i(wr_req_ready[core+1]),
-      .wr_req_o      (wr_req[core+1]),
-      .wr_valid_o    (wr_valid[core+1]),
-      .wr_ready_i    (wr_ready[core+1]),
-      .wr_beat_o     (wr_beat[core+1]),
-      .wr_rsp_valid_i(wr_rsp_valid[core+1]),
-      .wr_rsp_err_i  (wr_rsp_err[core+1])
+      .rd_req_valid_o(rd_req_valid[core]),
+      .rd_req_ready_i(rd_req_ready[core]),
+      .rd_req_o      (rd_req[core]),
+      .rd_valid_i    (rd_valid[core]),
+      .rd_ready_o    (rd_ready[core]),
+      .rd_beat_i     (rd_beat[core]),
+      .wr_req_valid_o(wr_req_valid[core]),
+      .wr_req_ready_i(wr_req_ready[core]),
+      .wr_req_o      (wr_req[core]),
+      .wr_valid_o    (wr_valid[core]),
+      .wr_ready_i    (wr_ready[core]),
+      .wr_beat_o     (wr_beat[core]),
+      .wr_rsp_valid_i(wr_rsp_valid[core]),
+      .wr_rsp_err_i  (wr_rsp_err[core])
     );
-
-    assign core_busy[core] = busy;
   end
 
   // ==========================================================================
