@@ -182,7 +182,7 @@ PNR_COMMON_INPUTS := rtl/alc_pkg.sv rtl/alc_assert.svh rtl/alc_fifo.sv $(wildcar
                      syn/asap7.mk syn/constraint.sdc
 PNR_SISO_INPUTS  := $(PNR_COMMON_INPUTS) $(sort $(wildcard rtl/alc_siso*.sv)) rtl/alc_acs.sv \
                     rtl/alc_ext.sv $(wildcard syn/alc_slice/alc_siso/*)
-PNR_SLICE_INPUTS := $(PNR_SISO_INPUTS) rtl/alc_slice.sv $(sort $(wildcard rtl/alc_core*.sv \
+PNR_SLICE_INPUTS := $(PNR_SISO_INPUTS) rtl/alc_slice.sv rtl/alc_skid.sv $(sort $(wildcard rtl/alc_core*.sv \
                     rtl/alc_derm*.sv rtl/alc_enc*.sv)) rtl/alc_out.sv rtl/alc_perm.sv rtl/alc_crc.sv \
                     $(wildcard syn/alc_slice/*.mk syn/alc_slice/*.tcl syn/alc_slice/*.sdc)
 
@@ -247,14 +247,44 @@ endef
 # macro, and a run that stopped resumes at the step where it stopped. The
 # flow does not track the config files, so a changed config needs the
 # level's folders under $(SYN_PNR_DIR) removed first.
-.PHONY: pnr-siso pnr-slice pnr-top pnr-save-siso pnr-save-slice
+.PHONY: pnr-siso pnr-slice pnr-top pnr-save-siso pnr-save-slice pnr-siso-run pnr-slice-run \
+        pnr-top-run
+
+# Swap file of a layout level (GB), made before its flow and removed after
+# it, because the detailed route of alc_slice peaked at 23.1 GB with four
+# threads. 0 runs without one. A swap file that cannot be made stops the
+# level.
+PNR_SWAP_GB   ?= 16
+PNR_SWAP_FILE ?= /var/tmp/alc_pnr.swap
+
+define pnr_with_swap
+	@made=0; \
+	if [ $(PNR_SWAP_GB) -gt 0 ] && ! swapon --show=NAME --noheadings | grep -qx $(PNR_SWAP_FILE); then \
+	  { fallocate -l $(PNR_SWAP_GB)G $(PNR_SWAP_FILE) && chmod 600 $(PNR_SWAP_FILE) && \
+	    mkswap $(PNR_SWAP_FILE) >/dev/null && swapon $(PNR_SWAP_FILE); } || \
+	    { rm -f $(PNR_SWAP_FILE); echo "pnr: no swap file, give PNR_SWAP_GB=0 to run without"; exit 1; }; \
+	  made=1; echo "pnr: $(PNR_SWAP_GB) GB swap file $(PNR_SWAP_FILE)"; \
+	fi; \
+	$(MAKE) --no-print-directory $(1); rc=$$?; \
+	if [ $$made -eq 1 ]; then swapoff $(PNR_SWAP_FILE); rm -f $(PNR_SWAP_FILE); fi; \
+	exit $$rc
+endef
 
 pnr-siso:
+	$(call pnr_with_swap,pnr-siso-run)
+
+pnr-slice:
+	$(call pnr_with_swap,pnr-slice-run)
+
+pnr-top:
+	$(call pnr_with_swap,pnr-top-run)
+
+pnr-siso-run:
 	$(call pnr_block,alc_siso,$(SYN_SISO_CFG),$(PNR_SISO_NICKNAME))
 	@$(MAKE) --no-print-directory pnr-save-siso
 	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME)
 
-pnr-slice:
+pnr-slice-run:
 	$(call pnr_restore,alc_siso,$(PNR_SISO_NICKNAME),$(PNR_SISO_INPUTS))
 	$(call pnr_block,alc_slice,$(SYN_SLICE_CFG),$(PNR_SLICE_NICKNAME))
 	@$(MAKE) --no-print-directory pnr-save-slice
@@ -266,7 +296,7 @@ pnr-save-siso:
 pnr-save-slice:
 	$(call pnr_save,alc_slice,$(PNR_SLICE_NICKNAME),$(PNR_SLICE_INPUTS))
 
-pnr-top:
+pnr-top-run:
 	$(call pnr_restore,alc_siso,$(PNR_SISO_NICKNAME),$(PNR_SISO_INPUTS))
 	$(call pnr_restore,alc_slice,$(PNR_SLICE_NICKNAME),$(PNR_SLICE_INPUTS))
 	$(call pnr_flow,alc_top,$(SYN_LAYOUT_CFG),synth,$(PNR_SYNTH_WRAP))

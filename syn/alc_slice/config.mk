@@ -61,14 +61,17 @@ export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# Clock tree latency of the level (ps) for its port delays in
-# constraint.sdc: the latest (WC) and earliest (BC) latency its registers
-# see. The first tree of this level reached the flops inside alc_siso at up
-# to 833 ps at WC and its earliest sinks, the RAM macros, at 452 ps at BC.
-# The 400 ps used before that tree was built left 3,497 inputs failing hold
-# by up to 410 ps, more than hold repair may buffer. Only the layout sets
-# them; the synthesis builds keep an ideal clock.
+# Clock tree latency (ps) of the registers on the far side of the ports,
+# for the port delays of constraint.sdc: the latest (WC) launches the
+# inputs and the earliest (BC) captures the outputs. Every port of the block
+# is a register, and so is every port of alc_shared that faces it. The top
+# balances its tree at the clock pins of the blocks, so the far registers
+# are taken to sit at the latency of this block's own port registers, read
+# from the first tree of this level: about 430 ps at WC for the registers
+# fed from inputs and about 250 ps at BC for those that drive outputs. The
+# top level times these paths again from the timing models of both blocks.
+# Only the layout sets them; the synthesis builds keep an ideal clock.
 ifneq ($(ALC_BLOCK_NICKNAME),)
-export ALC_PORT_LATENCY_IN  = 840
-export ALC_PORT_LATENCY_OUT = 400
+export ALC_PORT_LATENCY_IN  = 430
+export ALC_PORT_LATENCY_OUT = 250
 endif
