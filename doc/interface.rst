@@ -1004,7 +1004,7 @@ The outcomes where requests meet on one resource are listed below.
    * - abort while a job of the ring completes
      - a record handed over before the abort reached the job keeps its status, any other record has ABORTED, and the job gets one record either way
    * - completion ring full
-     - records wait in order and hold their core halves, and the watchdog is paused
+     - records wait in order. Up to four finished records of each core wait between the core and the job queue, and their halves take new jobs. Later records hold their core halves with the watchdog paused.
    * - watchdog expiry in the cycle the job's ring abort reaches it
      - the record has ABORTED
    * - WDOG_LIMIT written while jobs run

@@ -5,39 +5,45 @@ Allalin-CTC unit interfaces
 1. Hierarchy
 ============
 
-alc_top instances one alc_csr, one alc_jobq, one alc_dma and NUM_CORES
-alc_slice wrappers. alc_jobq contains alc_jobq_fetch, alc_jobq_valid and
-alc_jobq_cmpl, and alc_jobq_valid contains alc_rem, alc_gcd and the
-stream-end check alc_jobq_valid_ends (section 3). Each alc_slice contains
-alc_derm, alc_core, alc_enc_acc, alc_enc and alc_out. alc_derm contains
-alc_derm_ctrl, alc_derm_unpack, alc_derm_sum and alc_derm_depuncture
-(section 9). alc_core contains alc_siso and one alc_perm. alc_siso contains
-the forward pass (alc_siso_fwd), the backward prologue (alc_siso_acq), the
-boundary RAM (alc_siso_bound), the backward recursion and alc_ext. Each of
-the three children holds one alc_acs. alc_enc contains its own alc_perm.
+alc_top instances one alc_shared and NUM_CORES alc_slice wrappers. The
+layout places each alc_slice as a block beside alc_shared, which is placed
+at the top level. alc_shared holds the reset synchronizer, alc_csr, alc_jobq
+and alc_dma, and registers every port towards the slices (section 4).
+alc_jobq contains alc_jobq_fetch, alc_jobq_valid and alc_jobq_cmpl, and
+alc_jobq_valid contains alc_rem, alc_gcd and the stream-end check
+alc_jobq_valid_ends (section 3). Each alc_slice contains alc_derm, alc_core,
+alc_enc_acc, alc_enc and alc_out. alc_derm contains alc_derm_ctrl,
+alc_derm_unpack, alc_derm_sum and alc_derm_depuncture (section 9). alc_core
+contains alc_siso and one alc_perm. alc_siso contains the forward pass
+(alc_siso_fwd), the backward prologue (alc_siso_acq), the boundary RAM
+(alc_siso_bound), the backward recursion and alc_ext. Each of the three
+children holds one alc_acs. alc_enc contains its own alc_perm.
 
 .. code-block:: text
 
    alc_top
-   |-- alc_rst_sync
-   |-- alc_csr ------------ AXI4-Lite subordinate, profile RAM
-   |-- alc_jobq ----------- rings, validation, dispatch, records
-   |   |-- alc_jobq_fetch --- descriptor prefetch and queues per ring
-   |   |-- alc_jobq_valid --- descriptor checks, profile copy
-   |   |   |-- alc_rem
-   |   |   |-- alc_gcd
-   |   |   `-- alc_jobq_valid_ends - stream lengths, end addresses
-   |   `-- alc_jobq_cmpl ---- record queue, completion ring writes
-   |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
+   |-- alc_shared
+   |   |-- alc_rst_sync
+   |   |-- alc_csr ------------ AXI4-Lite subordinate, profile RAM
+   |   |-- alc_jobq ----------- rings, validation, dispatch, records
+   |   |   |-- alc_jobq_fetch --- descriptor prefetch and queues per ring
+   |   |   |-- alc_jobq_valid --- descriptor checks, profile copy
+   |   |   |   |-- alc_rem
+   |   |   |   |-- alc_gcd
+   |   |   |   `-- alc_jobq_valid_ends - stream lengths, end addresses
+   |   |   `-- alc_jobq_cmpl ---- record queue, completion ring writes
+   |   |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
+   |   `-- alc_skid [c] x 5 --- record and memory client ports of slice c
    `-- alc_slice [c]
-       |-- alc_derm ------- LLR fetch and unpack into the LOADING half
+       |-- alc_skid x 5 ------- record and memory client ports
+       |-- alc_derm ----------- LLR fetch and unpack into the LOADING half
        |   |-- alc_derm_ctrl
        |   |-- alc_derm_unpack
        |   |-- alc_derm_sum
        |   `-- alc_derm_depuncture
-       |-- alc_core ------- halves, input, extrinsic and decision RAMs
+       |-- alc_core ----------- halves, input, extrinsic and decision RAMs
        |   |-- alc_perm
-       |   `-- alc_siso --- window schedule, window RAMs, backward pass
+       |   `-- alc_siso ------- window schedule, window RAMs, backward pass
        |       |-- alc_siso_fwd --- forward pass and window writes
        |       |   `-- alc_acs
        |       |-- alc_siso_acq --- head RAM and backward prologue
@@ -45,26 +51,49 @@ the three children holds one alc_acs. alc_enc contains its own alc_perm.
        |       |-- alc_siso_bound - boundary RAM, start prefetch, carry
        |       |-- alc_acs
        |       `-- alc_ext
-       |-- alc_enc_acc ---- pass 1 accumulators fed by decision writes
-       |-- alc_enc -------- pass 2, punctured or mother-rate bits, errors
+       |-- alc_enc_acc -------- pass 1 accumulators fed by decision writes
+       |-- alc_enc ------------ pass 2, punctured or mother-rate bits, errors
        |   `-- alc_perm
-       `-- alc_out -------- packing, CRC, output writes, record
+       `-- alc_out ------------ packing, CRC, output writes, record
 
-Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_ram_1rw,
-alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
+Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_skid,
+alc_ram_1rw, alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
 alc_ram_1rw or alc_ram_1r1w instance. alc_ram_1r1w has a write bit mask
 (wmask_i, all ones when left open), through which alc_core writes one couple
 into a decision row of eight.
 
+alc_skid is a two-entry buffer for one valid/ready link. Every output,
+in_ready_o included, comes straight from a flop, and it passes one transfer
+per clock while its output is taken. A transfer taken while the output
+register is full and not taken waits in the second entry, and in_ready_o
+falls in the next cycle. Each crossing of an alc_skid adds one cycle.
+
+Every port between alc_slice and alc_shared runs from a flop to a flop. The
+only logic on these paths sits at the capture end, in front of the flops.
+The valid and ready inputs of each alc_skid drive its load enables, and its
+data input passes one 2:1 select in front of the output register.
+disp_valid_i of alc_slice enables its dispatch register and enters the next
+values of its disp_ready_o, idle_o and busy_o flops. The reset of the slices
+is the output of the synchronizer in alc_shared.
+
 Every port below uses the types of alc_pkg. A valid/ready pair transfers when
 both are high, and valid, once high, stays high with stable payload until the
-transfer.
+transfer. The dispatch port of alc_slice is the one exception (section 4).
 
 2. Memory client ports of alc_dma
 =================================
 
 Client 0 is alc_jobq and client ``1 + c`` is slice ``c``. The client index is
 the AXI ID. Each client has one read port and one write port.
+
+alc_jobq is connected to alc_dma directly. Slice ``c`` reaches its client
+port through two alc_skid buffers on each of its four handshakes (read
+request, read beat, write request and write beat), one in alc_shared and
+one in alc_slice, and its write responses pass one flop in each module.
+Every request, beat and write response of a slice therefore crosses two
+registers between alc_dma and alc_derm or alc_out. The rules of this
+section apply at the ports of alc_dma, where the client of a slice is its
+buffer in alc_shared.
 
 .. list-table:: Read client port (per client)
    :header-rows: 1
@@ -138,10 +167,21 @@ data stays in the buffer and is delivered in order once its client takes
 beats again. Eight clients that hold data back at the same time, which only
 builds of more than eight clients allow, stop every other client.
 
-The block's own clients keep the rule at all times, because alc_derm and
-alc_jobq never have more than four bursts in flight. alc_jobq takes every
-beat as it arrives, and alc_derm leaves a beat untaken only while it
-unpacks the beats it already holds.
+The block's own clients keep the rule at all times. alc_jobq never has more
+than four bursts in flight and takes every beat as it arrives. alc_derm
+never has more than four bursts in flight at its own port, and it leaves a
+beat untaken only while it unpacks the beats it already holds. A burst of a
+slice enters flight at alc_dma later than at alc_derm, because its request
+crosses both request buffers first, and it leaves flight at alc_dma
+earlier, because the buffer in alc_shared takes its last beat before
+alc_derm does. A slice therefore never has more bursts in flight at alc_dma
+than alc_derm has at its own port, and the buffers cannot break the rule.
+They delay the hold instead. A slice leaves a beat untaken at alc_dma only
+after alc_derm has stopped taking beats and the four beat registers between
+them are full. While alc_derm takes every beat, the buffers pass one beat
+per clock. These statements follow from the RTL and have not been measured
+with the buffers in place. The assertion a_hold_rule checks the rule in
+every simulation that contains alc_dma.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
@@ -175,6 +215,11 @@ accepted. alc_dma parks one accepted request per client and issues its AW
 only when the first beat is offered, so a late first beat delays only its
 own client. A parked request holds no write slot, which keeps 16 cores from
 deadlocking on the eight write slots.
+
+alc_out keeps the write rules at its own port. Its request and its beats
+cross separate buffers of the same depth, and an alc_skid passes beats
+without a gap while its output is taken, so the rules also hold at the port
+of alc_dma. This follows from the RTL and has not been measured.
 
 3. alc_csr and alc_jobq
 =======================
@@ -226,7 +271,7 @@ deadlocking on the eight write slots.
      - software cleared the completion-write error, retry the record
    * - core_busy_i[NUM_CORES]
      - in
-     - a core holds at least one job
+     - a core holds at least one job or has one on its way (section 4)
    * - ring_reads_pending_i[4]
      - in
      - the ring has descriptor reads outstanding (STATUS.READS_PENDING)
@@ -291,36 +336,122 @@ table below.
      - out
      - every used stream is checked, and one of them ends past 2^ADDR_WIDTH
 
-4. alc_jobq and alc_slice
-=========================
+4. alc_shared and alc_slice
+===========================
 
-.. list-table:: alc_slice towards alc_jobq
+alc_jobq dispatches jobs and collects records through alc_shared, which
+registers every line on its way to or from a slice. The ports of alc_slice
+towards alc_shared, besides the memory client ports of section 2, are listed
+below.
+
+.. list-table:: alc_slice towards alc_shared
    :header-rows: 1
 
    * - signal
      - dir at slice
      - meaning
-   * - disp_valid_i, disp_ready_o
-     - in, out
-     - dispatch handshake; ready while the core has a FREE half
+   * - disp_valid_i
+     - in
+     - one job in each cycle in which it is high, only while disp_ready_o is high
+   * - disp_ready_o
+     - out
+     - the core has a FREE half for the next job, held until a job arrives
    * - disp_ctx_i (alc_job_ctx_t)
      - in
-     - the job's context, copied into the half
+     - the job's context, taken into the dispatch register with disp_valid_i
    * - idle_o
      - out
-     - both halves FREE
+     - both halves FREE and no job on its way into the core
    * - busy_o
      - out
-     - any half not FREE
+     - any half not FREE, or a job on its way into the core
    * - rec_valid_o, rec_ready_i, rec_o (alc_record_t)
      - out, in, out
-     - completion record handed to alc_jobq
+     - completion record out of the record buffer of the slice
    * - abort_ring_i[4]
      - in
      - abort every job of that ring, level until the ring's abort is done
    * - wdog_limit_i[32]
      - in
      - watchdog limit, 0 disables
+
+The dispatch port is not a valid/ready handshake. disp_ready_o comes from a
+flop and is a promise. Once high, it stays high until a job arrives, and it
+falls in the next cycle. A job may be sent in any cycle in which
+disp_ready_o is high, and each cycle with disp_valid_i sends one job. A
+sender may therefore act on a copy of disp_ready_o taken some cycles
+earlier, provided that it has sent the slice no job in or after the cycle
+of the copy. The slice takes disp_ctx_i into its dispatch register in the
+cycle of disp_valid_i, and alc_core takes the job from that register in the
+next cycle. disp_ready_o is low in the two cycles after a job arrives and
+can rise in the third, when the other half of the core is FREE. The
+assertion a_slice_disp_promised checks the rule at the slice, and
+a_shared_disp_promised checks it at alc_jobq.
+
+alc_jobq picks a core from disp_ready_o and idle_o registered once more in
+alc_shared, so the copy it acts on is two cycles old when the job arrives.
+alc_shared sends the job that alc_jobq picked in cycle t from its own flops
+in cycle t + 1, and alc_core takes it in cycle t + 2. alc_shared holds the
+core back from the pick in cycles t + 1 and t + 2, and from cycle t + 3 the
+copy has fallen. A half that becomes FREE in cycle t takes its next job in
+cycle t + 4 at the earliest.
+
+idle_o and busy_o show the core one cycle late and count a job on its way
+into the core as held. alc_csr receives busy_o registered once more and set
+for the two cycles after alc_jobq picked the core, so CORE_BUSY of a core is
+set from the cycle after the pick and clears two cycles after the busy line
+of alc_core falls.
+
+A record is handed over when it enters the record buffer of the slice. The
+hand-over ends the job's watchdog count and frees its half through
+drain_done. The buffers in alc_slice and alc_shared hold two records each,
+so up to four finished records of a core can wait between alc_out and
+alc_jobq_cmpl, while the core's halves take new jobs. alc_jobq counts a job
+from the cycle validation takes its descriptor until its record is written,
+and it sizes its counters for (2 + 4) NUM_CORES + 8 such jobs. These are
+two halves and four buffered records per core and a margin of eight for the
+jobs inside alc_jobq. The assertion a_jobq_in_flight_bound checks the bound
+in simulation.
+
+Every line between alc_jobq, alc_csr or alc_dma and the units of a slice
+crosses the registers given below. The cycles run from the sending unit to
+the receiving unit when nothing waits.
+
+.. list-table:: Registers between alc_shared and alc_slice
+   :header-rows: 1
+
+   * - lines
+     - in alc_shared
+     - in alc_slice
+     - cycles
+   * - disp_valid, disp_ctx
+     - flop
+     - dispatch register
+     - 2, from the pick of alc_jobq to the take of alc_core
+   * - disp_ready, idle, busy
+     - flop
+     - flop
+     - 2, from alc_core to alc_jobq and alc_csr
+   * - abort_ring
+     - flop
+     - flop
+     - 2, from alc_jobq to the abort checks of the halves
+   * - wdog_limit
+     - none, WDOG_LIMIT register of alc_csr
+     - flop
+     - 1
+   * - records
+     - alc_skid
+     - alc_skid
+     - 2, from the hand-over to the offer at alc_jobq_cmpl
+   * - read and write requests, read and write beats
+     - alc_skid
+     - alc_skid
+     - 2
+   * - write responses
+     - flop
+     - flop
+     - 2, from alc_dma to alc_out
 
 The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
 descriptor's addresses, and their other bits are zero. disp_ctx_i is defined
