@@ -27,7 +27,8 @@ SYN_SLICE_NETLIST  := $(call syn_result,$(SYN_SLICE_DIR),alc_slice,1_2_yosys.v)
 SYN_FULL_NETLIST   := $(call syn_result,$(SYN_FULL_DIR)/top,alc_full,1_2_yosys.v)
 SYN_FULL_SLICE_V   := $(call syn_result,$(SYN_FULL_DIR)/slice,alc_full_slice,1_2_yosys.v)
 
-.PHONY: synth synth-report pnr pnr-check pnr-slice-floorplan pnr-synth pnr-synth-slice timing-layout timing-slice
+.PHONY: synth synth-report pnr pnr-check pnr-slice-floorplan pnr-shared-floorplan pnr-synth pnr-synth-slice \
+        timing-layout timing-slice
 
 # ----------------------------------------------------------------------------
 # Flow runs
@@ -139,15 +140,22 @@ synth-report:
 	@sed -n '/^worst slack per module after/,$$p' $(SYN_FULL_DIR)/timing.txt
 
 # ----------------------------------------------------------------------------
-# Layout, alc_siso and alc_slice hardened first
+# Layout, alc_siso, alc_slice and alc_shared hardened first
 # ----------------------------------------------------------------------------
 
-SYN_SISO_CFG := $(CURDIR)/syn/alc_slice/alc_siso/config.mk
+SYN_SISO_CFG   := $(CURDIR)/syn/alc_slice/alc_siso/config.mk
+SYN_SHARED_CFG := $(CURDIR)/syn/alc_shared/config.mk
 
-PNR_SLICE_NICKNAME := alc_layout_alc_slice
-PNR_SISO_NICKNAME  := $(PNR_SLICE_NICKNAME)_alc_siso
-PNR_CORES          ?= 3
-PNR_VARS            = ALC_BLOCK_NICKNAME=$(PNR_SLICE_NICKNAME) NUM_CORES=$(PNR_CORES)
+# The flow clears inherited variables before each step, so the nickname of
+# each block under the top is given on the command line of every run.
+# alc_slice and its alc_siso read ALC_BLOCK_NICKNAME, alc_shared reads
+# ALC_SHARED_NICKNAME.
+PNR_SLICE_NICKNAME  := alc_layout_alc_slice
+PNR_SISO_NICKNAME   := $(PNR_SLICE_NICKNAME)_alc_siso
+PNR_SHARED_NICKNAME := alc_layout_alc_shared
+PNR_CORES           ?= 3
+PNR_VARS             = ALC_BLOCK_NICKNAME=$(PNR_SLICE_NICKNAME) ALC_SHARED_NICKNAME=$(PNR_SHARED_NICKNAME) \
+                       NUM_CORES=$(PNR_CORES)
 
 # Prefix of every synthesis run of the layout, for example a lock command
 # when several flow syntheses must not overlap.
@@ -185,6 +193,10 @@ PNR_SISO_INPUTS  := $(PNR_COMMON_INPUTS) $(sort $(wildcard rtl/alc_siso*.sv)) rt
 PNR_SLICE_INPUTS := $(PNR_SISO_INPUTS) rtl/alc_slice.sv rtl/alc_skid.sv $(sort $(wildcard rtl/alc_core*.sv \
                     rtl/alc_derm*.sv rtl/alc_enc*.sv)) rtl/alc_out.sv rtl/alc_perm.sv rtl/alc_crc.sv \
                     $(wildcard syn/alc_slice/*.mk syn/alc_slice/*.tcl syn/alc_slice/*.sdc)
+PNR_SHARED_INPUTS := $(PNR_COMMON_INPUTS) rtl/alc_shared.sv $(sort $(wildcard rtl/alc_csr*.sv \
+                     rtl/alc_jobq*.sv rtl/alc_dma*.sv)) rtl/alc_rst_sync.sv rtl/alc_skid.sv rtl/alc_gcd.sv \
+                     rtl/alc_rem.sv rtl/alc_rr_arb.sv \
+                     $(wildcard syn/alc_shared/*.mk syn/alc_shared/*.tcl syn/alc_shared/*.sdc)
 
 # Hashes of the sources of a level, one line a file. Whole-line comments
 # and blank lines of the SDC and the flow settings are left out, because
@@ -247,8 +259,8 @@ endef
 # macro, and a run that stopped resumes at the step where it stopped. The
 # flow does not track the config files, so a changed config needs the
 # level's folders under $(SYN_PNR_DIR) removed first.
-.PHONY: pnr-siso pnr-slice pnr-top pnr-save-siso pnr-save-slice pnr-siso-run pnr-slice-run \
-        pnr-top-run
+.PHONY: pnr-siso pnr-slice pnr-shared pnr-top pnr-save-siso pnr-save-slice pnr-save-shared \
+        pnr-siso-run pnr-slice-run pnr-shared-run pnr-top-run
 
 # Swap file of a layout level (GB), made before its flow and removed after
 # it, because the detailed route of alc_slice peaked at 23.1 GB with four
@@ -276,6 +288,9 @@ pnr-siso:
 pnr-slice:
 	$(call pnr_with_swap,pnr-slice-run)
 
+pnr-shared:
+	$(call pnr_with_swap,pnr-shared-run)
+
 pnr-top:
 	$(call pnr_with_swap,pnr-top-run)
 
@@ -290,15 +305,24 @@ pnr-slice-run:
 	@$(MAKE) --no-print-directory pnr-save-slice
 	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME) $(PNR_SLICE_NICKNAME)
 
+pnr-shared-run:
+	$(call pnr_block,alc_shared,$(SYN_SHARED_CFG),$(PNR_SHARED_NICKNAME))
+	@$(MAKE) --no-print-directory pnr-save-shared
+	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SHARED_NICKNAME)
+
 pnr-save-siso:
 	$(call pnr_save,alc_siso,$(PNR_SISO_NICKNAME),$(PNR_SISO_INPUTS))
 
 pnr-save-slice:
 	$(call pnr_save,alc_slice,$(PNR_SLICE_NICKNAME),$(PNR_SLICE_INPUTS))
 
+pnr-save-shared:
+	$(call pnr_save,alc_shared,$(PNR_SHARED_NICKNAME),$(PNR_SHARED_INPUTS))
+
 pnr-top-run:
 	$(call pnr_restore,alc_siso,$(PNR_SISO_NICKNAME),$(PNR_SISO_INPUTS))
 	$(call pnr_restore,alc_slice,$(PNR_SLICE_NICKNAME),$(PNR_SLICE_INPUTS))
+	$(call pnr_restore,alc_shared,$(PNR_SHARED_NICKNAME),$(PNR_SHARED_INPUTS))
 	$(call pnr_flow,alc_top,$(SYN_LAYOUT_CFG),synth,$(PNR_SYNTH_WRAP))
 	$(call pnr_flow,alc_top,$(SYN_LAYOUT_CFG),finish)
 	@$(MAKE) --no-print-directory pnr-check
@@ -306,10 +330,12 @@ pnr-top-run:
 pnr:
 	@$(MAKE) --no-print-directory pnr-siso
 	@$(MAKE) --no-print-directory pnr-slice
+	@$(MAKE) --no-print-directory pnr-shared
 	@$(MAKE) --no-print-directory pnr-top
 
 pnr-check:
-	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME) $(PNR_SLICE_NICKNAME) alc_layout
+	$(SYN_PYTHON) syn/check_pnr.py $(SYN_PNR_DIR) $(PNR_SISO_NICKNAME) $(PNR_SLICE_NICKNAME) \
+	  $(PNR_SHARED_NICKNAME) alc_layout
 
 # Floorplan of the slice block over a finished alc_siso, to try its size
 # and macro placement.
@@ -317,6 +343,11 @@ pnr-slice-floorplan:
 	$(call pnr_restore,alc_siso,$(PNR_SISO_NICKNAME),$(PNR_SISO_INPUTS))
 	$(call pnr_flow,alc_slice,$(SYN_SLICE_CFG),synth,$(PNR_SYNTH_WRAP))
 	$(call pnr_flow,alc_slice,$(SYN_SLICE_CFG),floorplan)
+
+# Floorplan of the alc_shared block, to try its size and macro placement.
+pnr-shared-floorplan:
+	$(call pnr_flow,alc_shared,$(SYN_SHARED_CFG),synth,$(PNR_SYNTH_WRAP))
+	$(call pnr_flow,alc_shared,$(SYN_SHARED_CFG),floorplan)
 
 # ----------------------------------------------------------------------------
 # Gate-level runs of the flat two-core netlist
