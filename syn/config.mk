@@ -15,58 +15,81 @@ export VERILOG_FILES      := $(call alc_sources,alc_layout.f)
 export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 
 # ----------------------------------------------------------------------------
-# Hardened slice
+# Hardened blocks
 # ----------------------------------------------------------------------------
 
 # alc_slice is laid out once from alc_slice/config.mk, with alc_siso inside
-# it as a macro of its own, and placed twice as a macro. Giving BLOCKS empty
-# on the command line builds the top flat. BLOCKS is not exported, because
-# the block build would then harden itself again.
-BLOCKS = alc_slice
+# it as a macro of its own, and placed twice as a macro. alc_shared is laid
+# out from alc_shared/config.mk and placed once, so the top holds only the
+# three blocks. Giving BLOCKS empty on the command line builds the top flat.
+# BLOCKS is not exported, because the block builds would then harden
+# themselves again.
+BLOCKS = alc_slice alc_shared
 
 ifneq ($(BLOCKS),)
 FLOW_VARIANT ?= base
 WORK_HOME    ?= .
 
-# The flow clears inherited variables before each step, so the block
-# nickname must come from the command line to reach every step of the block.
-ALC_BLOCK_NICKNAME_REQUIRED = $(DESIGN_NICKNAME)_alc_slice
-ifneq ($(ALC_BLOCK_NICKNAME),$(ALC_BLOCK_NICKNAME_REQUIRED))
-$(error give ALC_BLOCK_NICKNAME=$(ALC_BLOCK_NICKNAME_REQUIRED) on the command line, or BLOCKS= for a flat build)
+# The flow clears inherited variables before each step, so the nickname of
+# each block must come from the command line to reach every step of the
+# block. Each block reads its own variable, the slice the one that its
+# alc_siso reads as well.
+ALC_NICKNAME_VARIABLE_alc_slice  = ALC_BLOCK_NICKNAME
+ALC_NICKNAME_VARIABLE_alc_shared = ALC_SHARED_NICKNAME
+
+# The checks are escaped, because the flow expands every variable of the
+# config once for its own records.
+define alc_nickname_check
+ifeq ($$(ALC_NICKNAME_VARIABLE_$(1)),)
+$$(error no nickname variable for the block $(1))
 endif
+ifneq ($$($$(ALC_NICKNAME_VARIABLE_$(1))),$$(DESIGN_NICKNAME)_$(1))
+$$(error give $$(ALC_NICKNAME_VARIABLE_$(1))=$$(DESIGN_NICKNAME)_$(1) on the command line, or BLOCKS= for a flat build)
+endif
+endef
+$(foreach block,$(BLOCKS),$(eval $(call alc_nickname_check,$(block))))
 
-ALC_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(ALC_BLOCK_NICKNAME)/$(FLOW_VARIANT)
+alc_block_dir = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)
 
-# The block abstract has one timing model per corner, while the flow expects
-# a single typical one. The macro libraries are pinned here so that each
-# corner reads its own model of the block, and the flow cannot append the
-# typical one.
-override export ADDITIONAL_LIBS = $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/alc_slice_WC.lib
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) $(ALC_BLOCK_DIR)/alc_slice_BC.lib
+# Each block abstract has one timing model per corner, while the flow
+# expects a single typical one. The macro libraries are pinned here so that
+# each corner reads its own models of the blocks, and the flow cannot append
+# the typical ones.
+override export ADDITIONAL_LIBS = $(ALC_MACRO_LIBS) \
+  $(foreach block,$(BLOCKS),$(call alc_block_dir,$(block))/$(block)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ALC_MACRO_LIBS) \
+  $(foreach block,$(BLOCKS),$(call alc_block_dir,$(block))/$(block)_BC.lib)
 
-$(ALC_BLOCK_DIR)/alc_slice_WC.lib $(ALC_BLOCK_DIR)/alc_slice_BC.lib: $(ALC_BLOCK_DIR)/alc_slice.lef ;
+$(foreach block,$(BLOCKS),$(eval $(call alc_block_dir,$(block))/$(block)_WC.lib \
+  $(call alc_block_dir,$(block))/$(block)_BC.lib: $(call alc_block_dir,$(block))/$(block).lef ;))
 
-# The slice is read from its timing model alone, as the slice reads alc_siso.
-# The model has no parameters, so the MAX_COUPLES override of alc_top is
-# dropped with a warning. The block was built at 512 couples from its own
-# config, the same value the top gives.
-ALC_SLICE_ONLY = alc_slice alc_core alc_core_ctrl alc_core_fetch alc_core_crc alc_crc alc_derm \
-                 alc_derm_ctrl alc_derm_unpack alc_derm_sum alc_derm_depuncture \
-                 alc_enc alc_enc_acc alc_out alc_perm alc_siso alc_siso_fwd alc_siso_acq alc_siso_bound \
-                 alc_acs alc_ext
-override export VERILOG_FILES := $(filter-out $(patsubst %,$(ALC_HOME)/rtl/%.sv,$(ALC_SLICE_ONLY)),$(VERILOG_FILES))
+# The blocks are read from their timing models alone, as the slice reads
+# alc_siso, so only the package and alc_top are kept. The models have no
+# parameters, so the NUM_CORES and MAX_COUPLES overrides of alc_top are
+# dropped with a warning. The blocks were built at two cores and 512 couples
+# from their own configs, the values the top gives.
+override export VERILOG_FILES := $(filter %/alc_pkg.sv %/alc_top.sv,$(VERILOG_FILES))
 export SYNTH_SLANG_ARGS = -Wno-error=undefined-param-override
 
-# The slice takes M6 and below over its own area, so the top straps it on M7.
+# The blocks take M6 and below over their own area, so the top straps them
+# on M7.
 export MAX_ROUTING_LAYER = M7
 export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
+# The tree of the top reaches only the clock pins of the blocks and is
+# balanced at those pins, because the port delays of each block assume that
+# the port registers on both sides see the same pin arrival. By default
+# OpenROAD would instead bring each pin early by the tree delay inside the
+# block that its timing model gives, which spans all its registers.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
 # Clock tree latency of the level (ps) for its port delays in
-# constraint.sdc: the latest (WC) and earliest (BC) latency its registers
-# see. Estimates from the alc_siso tree, not yet read from a tree of this
-# level.
+# constraint.sdc: the latest (WC) and earliest (BC) latency of the registers
+# behind the ports, which are those of alc_shared, at the top tree latency
+# of its clock pin plus its own. Estimates from the alc_siso tree, not yet
+# read from a tree of this level.
 export ALC_PORT_LATENCY_IN  = 400
 export ALC_PORT_LATENCY_OUT = 150
 endif

@@ -1,5 +1,5 @@
 # ============================================================================
-# pdn.tcl : top grid over the hardened slices and the SRAM macros
+# pdn.tcl : top grid over the hardened blocks
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -38,32 +38,17 @@ add_pdn_connect -grid {top} -layers {M6 M7}
 # Macros
 # ----------------------------------------------------------------------------
 
-# The slice abstract has its pins on M6 and takes the M7 straps. The SRAM
-# macros of the shared units have their pins on M4 and take M5.
-set slice_cells {}
-set sram_cells {}
+# The alc_slice and alc_shared abstracts have their pins on M6 and take the
+# M7 straps. The top has no SRAM macros of its own.
+set block_cells {}
 foreach macro [find_macros] {
-  set master [[$macro getMaster] getName]
-  if {$master eq "alc_slice"} {
-    lappend slice_cells $master
-  } else {
-    lappend sram_cells $master
-  }
+  lappend block_cells [[$macro getMaster] getName]
 }
-set slice_cells [lsort -unique $slice_cells]
-set sram_cells [lsort -unique $sram_cells]
+set block_cells [lsort -unique $block_cells]
 
 set halo_x $::env(MACRO_ROWS_HALO_X)
 set halo_y $::env(MACRO_ROWS_HALO_Y)
 
-if {[llength $slice_cells] > 0} {
-  define_pdn_grid -macro -cells $slice_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
-    -voltage_domains {CORE} -name {slice}
-  add_pdn_connect -grid {slice} -layers {M6 M7}
-}
-
-if {[llength $sram_cells] > 0} {
-  define_pdn_grid -macro -cells $sram_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
-    -voltage_domains {CORE} -name {sram}
-  add_pdn_connect -grid {sram} -layers {M4 M5}
-}
+define_pdn_grid -macro -cells $block_cells -halo "$halo_x $halo_y $halo_x $halo_y" \
+  -voltage_domains {CORE} -name {block}
+add_pdn_connect -grid {block} -layers {M6 M7}
