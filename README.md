@@ -172,6 +172,8 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | alc_slice block layout: worst setup slack at WC and BC | -100.0 ps (an input port path) and +83.5 ps | 0 | `make pnr-slice` |
 | alc_slice block layout: worst hold slack at WC and BC | +58.0 ps and -106.8 ps (an output port path) | 0 | `make pnr-slice` |
 | alc_slice block layout: time and peak memory, 4 threads on a shared machine | 122 minutes of flow steps, 23.1 GB (detailed route, 88 minutes) | | `make pnr-slice` |
+| cells and macros of the alc_shared block, two cores, flow synthesis before placement | 43,465 cells, 19 macros | | `make pnr-shared-floorplan` |
+| alc_shared block floorplan: die, instances with tap, end-cap and tie cells, macros placed | 170.6 by 170.6 µm at 40% utilization, 47,921 instances, 19 macros | | `make pnr-shared-floorplan` |
 | worst setup slack, two-core build, slow corner, no wires, after repair_design | +226.2 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-layout` |
 | worst hold slack, two-core build, ideal clock, fast and slow corner | -12.3 ps (BC, 1,614 endpoints, all macro input pins driven straight from a flop) and +37.3 ps (WC) | 0 | `make timing-layout` |
 | same, one slice at 512 couples | +348.3 ps, no endpoint failing, worst inside alc_siso from its window register into the a-priori register of the backward recursion, 29 levels (-938.0 ps as synthesized) | 0 | `make timing-slice` |
