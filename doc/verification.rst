@@ -111,12 +111,13 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    axi_abort_slow, axi_exokay, zero_llr,
                    spec_valid_pairs, spec_record_stop,
                    spec_out_layout, spec_wdog_waits,
-                   spec_abort_race
+                   spec_abort_race, spec_cring_backlog,
+                   spec_backlog_cut
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
-                   axi_err_soak, seed cases random_seed1022,
-                   random_seed1084, memstress_seed1009,
-                   axi_err_soak_seed1092
+                   axi_err_soak, spec_idle_first, seed cases
+                   random_seed1022, random_seed1084,
+                   memstress_seed1009, axi_err_soak_seed1092
 test-top           rng_check (section 13)                               Verilator, no RTL
 test-top-full      full                                                 16 cores with 2,048
                                                                         couples
@@ -240,7 +241,8 @@ outstanding
 Record write error holds PROD             cwerr, ctrl cwerr
 Record write error at the ring wrap,      axi_cwerr_wrap
 failed retry, no write while pending
-Completion ring full                      ctrl cfull, watchdog_pause, axi_rings_small
+Completion ring full                      ctrl cfull, watchdog_pause, axi_rings_small,
+                                          spec_cring_backlog
 Abort held by a disabled completion ring  axi_cring_hold
 or a pending CWERR
 Abort with slow reads and write           axi_abort_slow
@@ -263,7 +265,8 @@ Ring base low bits ignored                axi_rings_small, axi_rings_large,
                                           axi_cwerr_wrap
 Every recursive feedback tap set          random, test-model
 Record words 2 and 3 after WRITE_ERR      errors
-Reset in mid-traffic                      reset, ctrl midreset, core reset
+Reset in mid-traffic                      reset, ctrl midreset, core reset,
+                                          spec_backlog_cut
 AXI4 ordering, outstanding reads and W    tb_dma, memstress, formal dma_rd and dma_wr
 beats ahead of AW
 FIFO and arbiter                          formal fifo and rr_arb, every test
@@ -334,6 +337,16 @@ write responses, not the descriptor
 fetch, and WDOG_LIMIT written mid-decode
 Abort swept across a job's record         spec_abort_race
 hand-over and across its watchdog expiry
+Completion ring held full past            spec_cring_backlog
+WDOG_LIMIT while both cores finish short
+jobs, one record each, in slot order and
+in dispatch order per core, no TIMEOUT
+Dispatch to an idle core first, lowest    spec_idle_first
+index among equals, jobs released
+together from DISPATCH_HOLD
+Reset and ring abort while records wait   spec_backlog_cut
+for a full completion ring and LLR
+beats arrive
 Reset value of every register at          regs_reset_values
 power-on and after traffic, bus outputs
 and irq_o low before the next edge when
@@ -610,6 +623,80 @@ A and whose decision image swapped A and B, both tests failed against the
 model before the block was checked. The five spec tests pass on the
 present RTL, each run alone as make test-top runs it, with the seed and
 cycle limit of the list.
+
+spec_cring_backlog, spec_backlog_cut and spec_idle_first check the traffic
+rules that the registers between the slices and the shared units could
+break. A finished job's record can wait in those registers while its core
+half takes another job. Their expected values come from sections 5.3, 5.4,
+9.3 and 10 of the interface specification and from the model.
+
+spec_cring_backlog first runs four short jobs (N = 48, one iteration) and
+takes the longest time from dispatch to the consumer's read of a record.
+WDOG_LIMIT is set to twice that time plus 1,000 cycles. The completion ring
+is then given four entries, the consumer is stopped, and 24 short jobs are
+queued on rings 0 to 2 with four rejected descriptors on ring 3. Once
+STATUS.FULL is set the ring is held full for ten times the limit, at least
+30,000 cycles, and PROD must stay at 3. Every core must then hold a job
+dispatched more than the limit earlier whose record is not written. Space
+comes back one slot at a time for 16 records, with random gaps, and then
+all at once. Every record must arrive exactly once and none with TIMEOUT.
+Every record write must go to the slot after the one before it, and none
+may go out while the ring is held full. The records of each core must
+follow its dispatches, because a core decodes its halves in the order it
+took them and drains them in decode order (unit interfaces, section 5), and
+the rejected descriptors must be recorded in ring order.
+
+Section 10 of the interface specification says that waiting records hold
+their core halves. With the port registers a half is freed once its record
+has left the core, so spec_cring_backlog checks only the outcomes and
+reports how many jobs of each core were dispatched without a written
+record. With the seed of the list these were 6 and 7 at the end of the
+hold, and 9 of them were dispatched during the hold.
+
+spec_backlog_cut holds a four-entry completion ring full while 16 short
+jobs run on both cores, a quarter of them at N = 1,024. It waits for a
+cycle in which a core takes an LLR beat while more records wait than both
+halves of every core could hold (five on the two-core build), or one per
+core after 50,000 cycles, and asserts rst_ni there. No transfer of either
+bus port may complete while rst_ni is low, no memory request may follow
+for 1,000 cycles, irq_o must be low and the registers must read their reset
+values. The abandoned job buffers and the old completion ring are taken out
+of the memory map, so a late access to them fails the test. After a new
+set-up a similar backlog is built on rings 0 and 1, and ring 1 is aborted at
+such a cycle. While a passed descriptor of ring 1 has no record in the full
+ring, the ring's CTRL must read 0x3 and ABORT_DONE must stay clear for
+3,000 cycles. Records are then taken one at a time until the abort ends.
+Every passed descriptor of ring 1 must then have its record below PROD,
+CONS must not have moved since the abort, and the ring must run again once
+PROD is wound back. Every descriptor gets exactly one record, and the jobs
+of ring 0 match the model. The reset test cuts traffic with an empty
+completion ring and axi_cring_hold aborts behind a disabled one, so neither
+holds records in the port registers against a full ring. With the seed of
+the list the reset met five waiting records and four read bursts
+outstanding, and the abort met five records with five of the six passed
+descriptors of ring 1 unrecorded.
+
+spec_idle_first runs on the four-core build with jobs of eight iterations
+at N = 512, which outlast every dispatch of a round. The core that took a
+job is read from the AXI ID of its LLR reads, which is 1 + c (interface
+section 3.3). Four jobs behind one doorbell must land on cores 0 to 3. Four
+jobs queued under DISPATCH_HOLD, two of them validated and waiting, must
+land on cores 0 to 3 once the hold is cleared. With one job in every core,
+two jobs released from the hold must go to cores 0 and 1 and the next two
+to cores 2 and 3. Short jobs on cores 1 and 3 then leave those cores idle
+beside busy cores 0 and 2, and two jobs released from the hold must go to
+cores 1 and 3, and the next two to cores 0 and 1. In the runs so far the
+two released jobs reached their cores two cycles apart. The rule of idle
+cores first and
+the lowest index among equals is the one of the feature list in README.md
+and of the dispatch monitor of tb_ctrl. The interface specification does
+not state it.
+
+The three tests pass on the present RTL, run alone as make test-top runs
+them, with the seed and cycle limit of the list and on seeds 1 to 3. On a
+copy of spec_idle_first that expected the second released job on core 0,
+and on a copy of spec_cring_backlog with WDOG_LIMIT at 200 cycles, each
+test failed, the second with TIMEOUT records.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random

@@ -56,6 +56,7 @@ package tb_pkg;
   `include "tb_tests_rules.svh"
   `include "tb_tests_spec_jobs.svh"
   `include "tb_tests_spec_regs.svh"
+  `include "tb_tests_spec_flow.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;
