@@ -498,8 +498,7 @@ order.
 
 A job is dispatched to a core with a free half, to an idle core (both
 halves free) first and to the lowest-numbered core among equals. A core
-that has just taken a job is not picked again for two cycles, so jobs
-released together reach their cores at least two cycles apart.
+that has just been sent a job is not picked again in the next two cycles.
 
 At most two validated jobs wait for dispatch. While two wait, because
 DISPATCH_HOLD is set or no core has a free half, validation takes no further
