@@ -123,8 +123,9 @@ test-top-full      full                                                 16 cores
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
                    perf_latency_w64
-formal             fifo, rr_arb, core_ctrl, dma_wr, dma_rd_short,       SymbiYosys and Verilator
-                   dma_rd_long, jobq, csr and their Verilator replays
+formal             fifo, skid, rr_arb, core_ctrl, dma_wr,               SymbiYosys and Verilator
+                   dma_rd_short, dma_rd_long, jobq, csr and their
+                   Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
 coverage           data of the top-level runs, ctrl, dma, core and      Verilator with coverage
                    slice tests
@@ -267,6 +268,7 @@ Reset in mid-traffic                      reset, ctrl midreset, core reset
 AXI4 ordering, outstanding reads and W    tb_dma, memstress, formal dma_rd and dma_wr
 beats ahead of AW
 FIFO and arbiter                          formal fifo and rr_arb, every test
+Skid buffers on the slice ports           formal skid (section 14)
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency,
@@ -2287,3 +2289,60 @@ prio        71 of 82                         0 of 82
 The prio lines were taken on a form of prio that waited on port events
 instead of its fixed 500-cycle steps (section 12). The two forms differ only
 in waits that draw nothing.
+
+14. Skid buffer proof
+=====================
+
+alc_skid sits on every handshake port between the decoder slices and the
+shared units, so the proof treats it as a black box and checks it from its
+ports alone. The harness (dv/formal/alc_fv_skid.sv) counts the items held,
+follows one watched item chosen freely at its push, and keeps the handshake
+of the previous cycle for the next-cycle checks. Reset is asserted in the
+first cycle and is free after it, so the reset check starts from every
+reachable state. make formal proves the harness at WIDTH 2 with abc pdr and
+replays it in Verilator at WIDTH 4 (tb_fv_skid), where every assertion runs
+as concurrent SVA and the next-cycle checks run a second time in sequence
+form (a_fv_*_seq). The replay also compares every item with a queue and
+resets the buffer at random 54 times in 20,000 cycles.
+
+The assertions of the harness are listed below.
+
+=================  ============================================================
+Assertion          Property
+=================  ============================================================
+a_fv_reset_ready   in_ready_o is low during reset and in the first cycle after
+                   it.
+a_fv_held_max      At most two items are held.
+a_fv_ready         After that first cycle, in_ready_o is low exactly when two
+                   items are held.
+a_fv_valid         out_valid_o is high exactly when an item is held.
+a_fv_watch_inside  The watched item stays inside the held items.
+a_fv_watch_order   The watched item leaves with its own data after exactly the
+                   items taken ahead of it, so no item is lost, repeated or
+                   reordered.
+a_fv_out_hold      An output item left untaken is offered again with the same
+                   data.
+a_fv_rate_data     An item taken while out_ready_i is high is offered in the
+                   next cycle.
+a_fv_rate_ready    in_ready_o stays high after a cycle in which both in_ready_o
+                   and out_ready_i were high.
+=================  ============================================================
+
+The two tasks gave the results below in one make formal run, in which
+they ran side by side beside the other proofs at a load average of about
+17 and the whole skid proof took 9 s.
+
+======  ===============  =============================================  ======  ===========
+Task    Engine           Result                                         Time    Target
+======  ===============  =============================================  ======  ===========
+prove   abc pdr          every assertion proved                         6 s     make formal
+cover   smtbmc bitwuzla  an item in and out in successive cycles at     7 s     make formal
+                         step 4, two items held at step 5, a watched
+                         item that entered behind another leaves at
+                         step 6 (depth 12)
+======  ===============  =============================================  ======  ===========
+
+Eight one-line faults applied to copies of alc_skid, outside the make
+targets, each failed the prove task. They covered the reset value and the
+registering of in_ready_o, the load condition, the valid and data of the
+output register and the data of the skid entry.

@@ -6,7 +6,7 @@
 
 # The proofs run side by side, each with two engines, and are judged after
 # all have ended.
-FORMAL_PROOFS := fifo rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq csr
+FORMAL_PROOFS := fifo skid rr_arb core_ctrl dma_wr dma_rd_short dma_rd_long jobq csr
 
 # yosys-slang has no $onehot0, so the formal copy of the RTL spells it out
 # with an equivalent expression. Nothing else in the copy changes. The sby
@@ -34,10 +34,11 @@ formal:
 	    echo "FAIL formal $$p ($$(cat $$out/$$p.time 2>/dev/null) s)"; fail=1; \
 	  fi; \
 	done; \
-	for t in fifo rr_arb core_ctrl dma_rd dma_wr jobq csr; do \
+	for t in fifo skid rr_arb core_ctrl dma_rd dma_wr jobq csr; do \
 	  dma="rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_rr_arb.sv"; \
 	  case $$t in \
 	    fifo) srcs="rtl/alc_fifo.sv";; \
+	    skid) srcs="rtl/alc_skid.sv";; \
 	    rr_arb) srcs="rtl/alc_rr_arb.sv";; \
 	    core_ctrl) srcs="rtl/alc_pkg.sv rtl/alc_core_ctrl.sv";; \
 	    dma_rd) srcs="$$dma rtl/alc_ram_1r1w.sv rtl/alc_dma_rd.sv";; \

@@ -161,6 +161,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | gate-level build and run time, 8 cores shared with other builds | 261 s to build and 943 s to run the 64 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,170 of 3,193), 98.7% branches (983 of 996), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs: FIFO order, arbiter progress, core half ownership | proved by induction (abc pdr) | | `make formal` |
+| proof: skid buffer (alc_skid), WIDTH 2, no item lost, repeated or reordered, output held until taken, in_ready_o low in reset, in the cycle after it and only with two items held, one item per cycle with out_ready_i high | proved by induction (abc pdr), 6 s beside the other proofs | | `make formal` |
 | proofs: alc_dma delivery, order and limits, with 2 reads, 2 read slots per client and 2 writes, write clients free to leave gaps of any length inside a burst | write path proved by k-induction (smtbmc bitwuzla, depth 2) in 20 s, read path bounded at depth 12 (16-beat bursts) and 13 (1 and 2 beats). The read limits and the write limit are reached by step 6, and each write limit during a gap by step 7 | | `make formal` |
 | same, read path unbounded | proved by k-induction (smtbmc bitwuzla, depth 3), 384 s with 1 and 2 beats and 373 s with 1 to 16 beats | | `make formal-deep` |
 | proof: each passed descriptor gets exactly one record (alc_jobq), one core, one ring | proved by k-induction (smtbmc bitwuzla, depth 2), 68 s beside the other proofs | | `make formal` |
