@@ -459,7 +459,7 @@ module alc_fv_jobq
   localparam int unsigned QueueSpots  = ALC_NUM_RINGS * NumBuffers;
   localparam int unsigned LaterSpots  = 2 + NUM_CORES * CoreDepth + RecDepth;
   localparam int unsigned NumSpots    = QueueSpots + LaterSpots;
-  localparam int unsigned JobsWidth   = $clog2(2 * NUM_CORES + 9);
+  localparam int unsigned JobsWidth   = $clog2((2 + 4) * NUM_CORES + 9);
 
   typedef struct packed {
     logic [ALC_RING_W-1:0]  ring;
