@@ -233,7 +233,8 @@ PERL
 
 # With -f, every row comes from the named file and takes the class that the
 # table holds fewer of (control on a tie), or the other class when the file
-# has no line of it left. With -l, the lines of logic of every file are
+# has no line of it left. Replaced rows are not counted, because a later row
+# stands in for each of them. With -l, the lines of logic of every file are
 # counted instead.
 only=
 count_only=0
@@ -320,7 +321,7 @@ if [[ -z $only ]]; then
   { pick control "$control"; pick datapath $((rows - control)); } > "$work/drawn"
 else
   : > "$work/drawn"
-  read -r control datapath < <(awk -F'\t' '/^[0-9]/ { split($8, f, ","); n[f[1]]++ }
+  read -r control datapath < <(awk -F'\t' '/^[0-9]/ && $7 != "replaced" { split($8, f, ","); n[f[1]]++ }
     END { print n["control"] + 0, n["datapath"] + 0 }' "$table")
   for ((row = 0; row < rows; row++)); do
     first=control second=datapath

@@ -17,7 +17,8 @@ timeout_s=${MUTANT_TIMEOUT:-1200}
 # ----------------------------------------------------------------------------
 
 # Without ids, the enabled and waived rows run. The option -a adds the rows
-# not run yet, and ids pick rows whatever their status.
+# not run yet, and ids pick rows whatever their status. A replaced row runs
+# only when its id is given.
 cores=$(nproc)
 while getopts "aj:" opt; do
   case $opt in
@@ -56,6 +57,8 @@ while IFS= read -r row; do
   IFS=$'\t' read -r id _ _ _ _ _ status _ <<< "$row"
   if (($# > 0)); then
     [[ -n ${wanted[$id]:-} ]] || continue
+  elif [[ $status == replaced ]]; then
+    continue
   elif [[ $status != enabled && $status != waived* && $every -eq 0 ]]; then
     continue
   fi
