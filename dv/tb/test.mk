@@ -50,25 +50,37 @@ $(RNG_DIR)/rng_check: dv/tb/rng_check.sv dv/tb/test.mk
 	$(VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style dv/tb/rng_check.sv \
 	  --Mdir $(@D) -o rng_check > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# Runs every test of one target from the list and fails if any run fails,
-# except a test listed as top/NAME in the known failures.
+# Runs the tests of one target from the list, TB_JOBS at once, and prints
+# their verdicts in list order. Any failure fails the target, except a test
+# listed as top/NAME in the known failures. With TB_STOP=1 no test is
+# started after the first failure, which the mutant runs use.
+TB_JOBS     ?= $(or $(TEST_JOBS),1)
+TB_STOP     ?= 0
+
 define TB_RUN
-	@fail=0; \
+	@runs=""; running=0; fail=0; \
 	while read -r name build seed cycles target; do \
 	  case "$$name" in ''|\#*) continue;; esac; \
 	  [ "$$target" = "$(1)" ] || continue; \
-	  log=$(TB_DIR)/$$build/$$name.log; rm -f $(TB_DIR)/$$build/$$name.dat; \
-	  $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$(TB_DIR)/$$build/$$name.dat \
-	    $(TB_PLUSARGS) > $$log 2>&1; rc=$$?; \
-	  grep -h "PERF" $$log || true; \
-	  if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
-	    if grep -qx "top/$$name" dv/known_failures.txt; then \
-	      echo "note: top $$name passes but is listed in dv/known_failures.txt"; fi; \
-	  elif grep -qx "top/$$name" dv/known_failures.txt; then \
-	    echo "known failure: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; \
-	  else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; fail=1; fi; \
+	  runs="$$runs $$build/$$name"; \
+	  ( log=$(TB_DIR)/$$build/$$name.log; rm -f $(TB_DIR)/$$build/$$name.dat; \
+	    $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
+	      +verilator+rand+reset+2 +verilator+coverage+file+$(TB_DIR)/$$build/$$name.dat \
+	      $(TB_PLUSARGS) < /dev/null > $$log 2>&1; rc=$$?; \
+	    grep -h "PERF" $$log; \
+	    if [ $$rc -eq 0 ] && grep -q "^PASS: $$name" $$log; then echo "PASS: top $$name"; \
+	      if grep -qx "top/$$name" dv/known_failures.txt; then \
+	        echo "note: top $$name passes but is listed in dv/known_failures.txt"; fi; \
+	    elif grep -qx "top/$$name" dv/known_failures.txt; then \
+	      echo "known failure: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; \
+	    else echo "FAIL: top $$name (see $$log)"; grep -m 8 "ERROR\|FAIL\|Error" $$log; exit 1; fi; \
+	    exit 0 ) > $(TB_DIR)/$$build/$$name.verdict & \
+	  running=$$((running + 1)); \
+	  if [ $$running -ge $(TB_JOBS) ]; then wait -n || fail=1; running=$$((running - 1)); fi; \
+	  [ $$fail -eq 1 ] && [ "$(TB_STOP)" = 1 ] && break; \
 	done < $(TB_LIST); \
+	while [ $$running -gt 0 ]; do wait -n || fail=1; running=$$((running - 1)); done; \
+	for run in $$runs; do cat $(TB_DIR)/$$run.verdict; done; \
 	exit $$fail
 endef
 
