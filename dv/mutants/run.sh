@@ -74,7 +74,9 @@ fi
 # A failed Verilator or C++ build is no kill. Any other failure of the
 # target, the cycle watchdog included, kills the mutant. A wall-clock
 # time-out is no kill either, including one raised by a timeout command
-# inside the area recipe, which a shim ahead on PATH records.
+# inside the area recipe, which a shim ahead on PATH records. The top-level
+# tests run one at a time and stop at the first failure, because the rows
+# already run side by side and one failing test is enough to kill.
 run_target() {
   local dir=$1 target=$2 log=$3 rc=0
   mkdir -p "$dir/shim"
@@ -90,7 +92,7 @@ SHIM
   chmod +x "$dir/shim/timeout"
   rm -f "$dir/wall_clock"
   (cd "$dir" && unset BUILD MAKEFLAGS MFLAGS && export PATH="$dir/shim:$PATH" &&
-    timeout "$timeout_s" make --no-print-directory "$target") \
+    timeout "$timeout_s" make --no-print-directory TB_JOBS=1 TB_STOP=1 "$target") \
     > "$log" 2>&1 || rc=$?
   if ((rc == 0)); then
     echo pass
