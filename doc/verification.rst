@@ -2165,6 +2165,8 @@ seeds 1001 to 1100, RTL of      1,145 s    regress: 2900 runs, 2886 passed, 14 f
 commit 7a8655f                             (all ctrl profswap, see below)
 seeds 1001 to 1100, RTL of      1,911 s    regress: 2900 runs, 2900 passed, 0 failed
 commit 0054a79, REGRESS_JOBS=2
+seeds 1001 to 1100, RTL of      3,204 s    regress: 3000 runs, 3000 passed, 0 failed
+commit b0ece9a, REGRESS_JOBS=2
 ==============================  =========  ============================================
 
 The first two sweeps ran on the RTL of commit 06ca802. The third ran with
@@ -2196,6 +2198,17 @@ with the unit builds split from their fixed-seed runs, beside a layout run.
 Every run passed. It did not yet hold ctrl addrend, which the sweep lists
 since, nor tb_core abort_window and abort_window_crc, whose sweeps are fixed
 windows and need no seeds.
+
+The fifth sweep ran on the RTL of commit b0ece9a, in which every port of
+alc_slice is registered (alc_skid on the handshake ports) and alc_csr,
+alc_jobq, alc_dma and the reset synchronizer are gathered into alc_shared
+with registered ports towards the slices. The testbenches were those of
+commit 2120e0f, and a layout run shared the machine. The sweep held all 30
+tests of the table, ctrl addrend included, and every run passed. The
+builds took 674 s of the 3,204 s and the runs 2,530 s. The top-level tests
+spec_cring_backlog, spec_backlog_cut and spec_idle_first, added with that
+RTL, keep the seeds of the list and are not in the sweep. make test was
+not run with this sweep.
 
 13. Random streams of the testbenches
 =====================================

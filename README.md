@@ -181,7 +181,7 @@ wires and an ideal clock, and the figure as synthesized is given beside it.
 | cells and macros, 16-core 2,048-couple build | 1,406,424 cells (83,233 per slice, 74,696 shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner, no wires, after repair_design | +164.8 ps, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 33 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
-| seed sweep, seeds 1001 to 1100 of 29 randomized top-level and unit tests, RTL of commit 0054a79 | 2,900 of 2,900 runs pass (ctrl addrend was added to the sweep after this run) | | `make regress` |
+| seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests, RTL of commit b0ece9a | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level top-level tests, two-core netlist, Verilator | 64 of 64 pass, 784,906 extrinsic writes checked. In the run of the whole list regs_wdog_live and spec_out_layout failed, because their jobs assumed the 1,024 couples of the test build, and passed when run again after that was corrected | | `make gl-top` |
 | gate-level build and run time, 8 cores shared with other builds | 261 s to build and 943 s to run the 64 tests | | `make gl-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,170 of 3,193), 98.7% branches (983 of 996), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
