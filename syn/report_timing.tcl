@@ -72,7 +72,8 @@ if {$dont_use ne ""} {
 # The reset tree is only built in layout, so recovery and removal checks and
 # the paths that start at the reset synchronizer are left to the layout flow.
 set sta_recovery_removal_checks_enabled 0
-set reset_sources [get_cells -quiet u_rst_sync/*]
+# The synchronizer sits in alc_shared, or at the top of an alc_shared netlist.
+set reset_sources [get_cells -quiet {u_shared/u_rst_sync/* u_rst_sync/*}]
 if {[llength $reset_sources] > 0} {
   set_false_path -from $reset_sources
 }
