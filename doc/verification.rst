@@ -1427,6 +1427,12 @@ baseline of test-slice on an unchanged copy passed, and tb_derm then failed
 still pass have one replica or a scale of zero, or end in a read error, an
 abort or a reset.
 
+make mutants was then run over the whole table with its default of two
+jobs. It ran 66 rows and skipped row 64. It killed 64 rows, rows 17 and 60
+survived as waived, and the target passed. The run took 6,584 s beside
+other builds (load average about 7 to 18). Under that load row 8 took 1,035 s,
+close to the 1,200 s wall-clock limit of a row.
+
 Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
 of the top testbench that no bus valid or ready is high in or just after
 reset. The check fired at cycle 0 in 16 of the 41 tests of the list when
