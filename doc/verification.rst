@@ -1182,7 +1182,8 @@ bash dv/mutants/draw.sh -l counts them, the rows that the rules require and
 the test of its area in the target map of draw.sh. alc_dma only connects
 its read and write halves, alc_derm only connects its four units, and the
 macro wrappers only pick an ASAP7 macro by shape, so these four files hold
-no line of logic.
+no line of logic, and neither does alc_top, which only connects alc_shared
+and the slices.
 
 ======================  =====  =======  ========  ====  ========  ================
 File                    Lines  Control  Datapath  Rows  Required  Test
@@ -1209,7 +1210,7 @@ alc_enc_acc.sv            259       12        10     2         1  test-slice
 alc_ext.sv                254       11         7     1         1  test-siso
 alc_fifo.sv                65        8         2     1         1  test-dma
 alc_gcd.sv                 76       15         4     1         1  test-ctrl
-alc_jobq.sv               413       25         9     2         2  test-ctrl
+alc_jobq.sv               416       25         9     2         2  test-ctrl
 alc_jobq_cmpl.sv          305       24         8     2         2  test-ctrl
 alc_jobq_fetch.sv         611       71        33     4         2  test-ctrl
 alc_jobq_valid.sv         660       92        42     3         2  test-ctrl
@@ -1224,15 +1225,17 @@ alc_ram_1rw_macro.sv       64        0         0     0         0  test-ram
 alc_rem.sv                 91       10         3     1         1  test-ctrl
 alc_rr_arb.sv              54        5         5     1         1  test-dma
 alc_rst_sync.sv            32        0         1     1         1  test-top
+alc_shared.sv             520       29         2     2         2  test-top
 alc_siso.sv               545       47         9     2         2  test-siso
 alc_siso_acq.sv           155       16         5     1         1  test-siso
 alc_siso_bound.sv         144       17         4     1         1  test-siso
 alc_siso_fwd.sv           278       35         3     1         1  test-siso
-alc_slice.sv              450       21         8     2         2  test-top
-alc_top.sv                413       20         0     2         2  test-top
+alc_skid.sv                81       11         0     1         1  test-top
+alc_slice.sv              599       29         8     2         2  test-top
+alc_top.sv                244        0         0     0         0  test-top
 ======================  =====  =======  ========  ====  ========  ================
 
-Leaving out the replaced row 64, the 66 rows are 33 control and 33
+Leaving out the replaced row 64, the 67 rows are 34 control and 33
 datapath rows, and every file holds the rows that the rules require.
 
 One target exists for mutant rows alone. test-mutkill builds the slice
@@ -1434,8 +1437,8 @@ Row   Line                         Test              Status    Result    Time (s
 55    alc_ram_1rw.sv:124           test-ram          enabled   killed          16
 56    alc_rr_arb.sv:32             test-dma          enabled   killed         110
 57    alc_rst_sync.sv:22           test-top          enabled   killed         295
-58    alc_top.sv:136               test-top          enabled   killed         291
-59    alc_top.sv:131               test-top          enabled   killed         609
+58    alc_shared.sv:165            test-top          enabled   killed         371
+59    alc_shared.sv:160            test-top          enabled   killed        1023
 60    alc_acs.sv:193               test-siso         waived    survived        13
 61    alc_siso.sv:180              test-siso         enabled   killed          46
 62    alc_siso_acq.sv:44           test-siso         enabled   killed          49
@@ -1454,6 +1457,7 @@ Row   Line                         Test              Status    Result    Time (s
 75    alc_slice.sv:205             test-top          enabled   killed         275
 76    alc_jobq_valid_ends.sv:135   test-ctrl         enabled   killed          12
 77    alc_derm_sum.sv:89           test-slice        enabled   killed          15
+78    alc_skid.sv:65               test-top          enabled   killed        1002
 ====  ===========================  ================  ========  ========  ========
 
 Three of the new rows needed more than the test of their area.
@@ -1521,6 +1525,20 @@ jobs. It ran 66 rows and skipped row 64. It killed 64 rows, rows 17 and 60
 survived as waived, and the target passed. The run took 6,584 s beside
 other builds (load average about 7 to 18). Under that load row 8 took 1,035 s,
 close to the 1,200 s wall-clock limit of a row.
+
+When alc_shared and alc_skid were added, the reset gates of rows 58 and 59
+moved from alc_top to alc_shared with their text unchanged, so the rows
+were pointed at their new lines. Row 78 was drawn from alc_skid with the
+command below and committed before its first run. It inverts the load
+enable of the output register, so the register holds while it should load
+and loads while its data waits. The three rows were run with
+bash dv/mutants/run.sh -j 3 58 59 78 beside a layout run, one top-level
+test at a time up to the first failure, and all three were killed
+(371 s, 1,023 s and 1,002 s).
+
+.. code-block:: text
+
+   make mutants-draw MUTANTS_FILE=rtl/alc_skid.sv MUTANTS_ADD=1
 
 Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
 of the top testbench that no bus valid or ready is high in or just after
