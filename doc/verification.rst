@@ -2496,4 +2496,6 @@ cover   smtbmc bitwuzla  an item in and out in successive cycles at     7 s     
 Eight one-line faults applied to copies of alc_skid, outside the make
 targets, each failed the prove task. They covered the reset value and the
 registering of in_ready_o, the load condition, the valid and data of the
-output register and the data of the skid entry.
+output register and the data of the skid entry. Three more faults of that
+run passed the prove task. Read against the RTL they leave the behaviour at
+the ports unchanged, but no equivalence proof has checked them.
