@@ -2499,3 +2499,21 @@ registering of in_ready_o, the load condition, the valid and data of the
 output register and the data of the skid entry. Three more faults of that
 run passed the prove task. Read against the RTL they leave the behaviour at
 the ports unchanged, but no equivalence proof has checked them.
+
+15. Accuracy study and gate-level runs
+======================================
+
+The accuracy study counts at least 100 frame errors at each point. Its
+6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
+the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
+6/7), 1.0 and 1.25 (4-bit), in natural-log LLR units.
+
+The gate-level tests run on the flat netlist of make pnr-synth, in which
+syn/gl/gl_cells.py writes every standard cell in place from its Liberty
+function, with the testbench and scoreboard of make test-top unchanged.
+The smoke job has 752 couples, which the 512-couple netlist rejects as the C
+model expects, so on the netlist the smoke test checks only the rejection.
+make gl-reset starts the same netlist from X in Icarus and checks that
+every control output is known once reset has been released. On the
+netlist with the registered block ports (222,490 cells) the control outputs
+were known from cycle 4 to the end of the run at cycle 216.

@@ -1,0 +1,143 @@
+================================
+Allalin-CTC implementation guide
+================================
+
+1. Builds
+=========
+
+The same RTL serves every build. The file lists below set the build
+parameters of alc_top.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - file list
+     - cores
+     - couples
+     - use
+   * - rtl/alc_full.f
+     - 16
+     - 2,048
+     - synthesis of the product (make synth), 16-core tests
+   * - rtl/alc_layout.f
+     - 2
+     - 512
+     - layout (make pnr) and gate-level runs
+   * - rtl/alc_small.f
+     - 4
+     - 512
+     - lint and elaboration of a small build
+
+The layout config is syn/config.mk. The block configs are
+syn/alc_slice/config.mk, syn/alc_slice/alc_siso/config.mk and
+syn/alc_shared/config.mk, and the 16-core configs are in syn/full. Every
+level uses the rules of syn/constraint.sdc: one 533 MHz clock (1,876 ps),
+50 ps of setup and 10 ps of hold uncertainty, and 750 ps of every port
+cycle given to the far side. alc_shared reads those rules through
+syn/alc_shared/constraint.sdc, which gives the ports that are also ports of
+the top delays of their own.
+
+2. Layout levels
+================
+
+The two-core build is laid out in four levels, because one alc_slice at 512
+couples holds over 80,000 cells, more than the 60,000 cells whose routing
+fits the memory of one layout run on a 24 GB machine.
+
+.. list-table:: Layout levels
+   :header-rows: 1
+
+   * - level
+     - contents
+     - target
+   * - alc_siso
+     - the SISO of one core with its window and boundary RAMs
+     - make pnr-siso
+   * - alc_slice
+     - one core, its fetch, re-encoder and output units, the alc_siso block
+       placed once
+     - make pnr-slice
+   * - alc_shared
+     - alc_csr, alc_jobq, alc_dma, the reset synchronizer and the port
+       registers towards the slices
+     - make pnr-shared
+   * - top
+     - the alc_slice block twice and the alc_shared block once, no logic of
+       its own
+     - make pnr-top
+
+Each level is synthesized on its own with the level below as a macro. A
+finished block is saved in syn/blocks/BLOCK (abstract, WC and BC timing
+models, compressed GDS, its reports and the hashes of its sources), and the
+run of its parent restores it from there. That run stops if any of those
+sources has changed since the block was laid out. These files are generated
+by the flow, and syn/blocks/BLOCK/GENERATED names the commit and target that
+made them. make pnr runs the four levels in order, and make pnr-check reads
+the reports of every level. It fails on a missing report or an unparsed
+line, on an unrouted net, a router DRC violation, negative setup or hold
+slack at WC or BC, or more than 60,000 cells at a level.
+
+Each level target makes a 16 GB swap file before its flow and removes it
+afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
+alc_slice peaked at 23.1 GB with four threads. A swap file that cannot be
+made stops the level.
+
+3. Block ports
+==============
+
+Every port between alc_slice and alc_shared runs from a flop to a flop
+(doc/units.rst section 1), so no logic of one block depends on the timing
+of the other. The ports of a block level are timed from two virtual clocks
+that carry the clock tree latency of the registers on the far side: the
+latest (WC) launches the inputs and the earliest (BC) captures the outputs.
+
+.. list-table:: Port latencies of the levels (ps)
+   :header-rows: 1
+
+   * - level
+     - ports
+     - launch (WC)
+     - capture (BC)
+     - source
+   * - alc_slice
+     - all
+     - 430
+     - 250
+     - the port registers of the first slice tree
+   * - alc_shared
+     - towards the slices
+     - 430
+     - 250
+     - the same figures, for the slice port registers on the far side
+   * - alc_shared
+     - AXI4, AXI4-Lite, irq_o
+     - 380
+     - 150
+     - the alc_siso tree, no tree of this level built yet
+   * - top
+     - all
+     - 400
+     - 150
+     - the alc_siso tree, no tree of this level built yet
+
+The figures are estimates until the blocks of the present RTL are saved.
+The top level times every path between the blocks again from their timing
+models and its own tree.
+
+4. Clock tree of the top
+========================
+
+The top holds no registers, so its tree reaches only the clock pins of the
+three blocks, and it is balanced at those pins. The port delays of both
+blocks assume that the registers on the two sides of a port see the same
+pin arrival and sit at similar latencies inside their blocks.
+
+alc_shared was made a block for this reason. A tree built over the two
+slices with the shared units as loose cells of the top came out with about
+1.5 ns of skew between those units and the slices. The insertion delay
+option of OpenROAD's clock_tree_synthesis is not used either. It brings each
+block pin early by the tree delay that the block's timing model gives, which
+spans all the registers of the block rather than its port registers, and
+which differs between a slice and alc_shared. The OpenROAD of the flow
+applies it by default, so syn/config.mk gives -no_insertion_delay in
+CTS_ARGS.
