@@ -895,6 +895,16 @@ The run was shortened in the ways below. None of them drops a check.
   test-top) first. A target that passed in make test, with no
   file of rtl, dv or the Makefile changed since, takes that pass as its
   baseline. Any other target is run once on an unchanged copy, as before.
+* make test-top, test-top-full and perf-top run up to TB_JOBS of their
+  tests at once, TEST_JOBS unless set. Every test keeps its own log and
+  coverage data file under build/tb, and the verdicts are printed in the
+  order of dv/tb/tests.list once every test has ended, so every failure is
+  still reported.
+* make mutants runs the top-level tests of a row one at a time and starts
+  no test after the first failing one (TB_JOBS=1 TB_STOP=1). A row is
+  still killed only by a failure that a testbench reports, its cycle
+  watchdog included, and a known failure, a build error or a wall-clock
+  time-out is no kill.
 
 The unit testbenches of ctrl, dma, core and slice are still built twice,
 once by their own test target and once with coverage, because their
@@ -1145,8 +1155,9 @@ holds the rows that the rules require.
 One target exists for mutant rows alone. test-mutkill builds the slice
 testbenches of test-slice and stops each run at its first error. The rows
 of the top level name test-top, because every top-level test now stops at
-its first error itself. An earlier target, test-mutkill-top, ran the 2-core
-tests in the same way and stopped at the first failing test. It was
+its first error itself, and make mutants starts no top-level test after the
+first failing one (section 7). An earlier target, test-mutkill-top, ran the
+2-core tests in the same way and stopped at the first failing test. It was
 removed, and rows 57, 74 and 75 were moved from it to test-top with their
 text unchanged.
 
