@@ -945,11 +945,11 @@ total                       7,931        2,586
 The present design was run from a fresh clone with an empty HOME on the
 8-core machine, with 22 GB available and nothing else running. .ci/run
 chose 4 build jobs and 8 mutant jobs and passed in 1,975 s, over the
-half-hour aim, with the times below. make test-top runs its 64 tests one
-after the other and sets the time of make test. The ten register and
+half-hour aim, with the times below. make test-top then ran its 64 tests
+one after the other and set the time of make test. The ten register and
 specification tests added since the run before took it from 269 s to
 507 s. make mutants took 953 s, because the rows that name test-top (57,
-59, 74 and 75) run its whole list, each test stopping at its first error,
+59, 74 and 75) ran its whole list, each test stopping at its first error,
 and took 405 s to 530 s each.
 
 ====================  ========  =====================================
@@ -1014,6 +1014,61 @@ The earlier run of make formal failed because the jobq proof reached its
 900 s limit. The alc_dma proofs have a 900 s limit as well, because on a
 loaded machine the bounded read runs take more than 400 s (dma_rd_short
 494 s and dma_rd_long 467 s in the later run).
+
+make test-top and make mutants were timed in this work tree before and
+after TB_JOBS and TB_STOP were added, on the same 8-core machine with 23
+GB. .ci/run was not run, and make test, lint, elab, formal and coverage
+were not timed, so whether the whole run now meets the half-hour aim is not
+known. TEST_JOBS and MUTANTS_JOBS were set to 4, and ccache was set up as
+.ci/run sets it. The machine was shared throughout with a layout run in
+detailed route (OpenROAD with 4 threads and up to 12 GB), a timing run,
+synthesis, proofs and the testbench builds of other work trees. The load
+average, these runs included, was 4 to 24, and the available memory fell
+below 1 GB at times, so every figure is above that of an idle machine and
+the runs before and after the change did not see the same load. CPU time is
+the user plus system time of make and everything it started, as
+/usr/bin/time reported it.
+
+make test-top first ran from an empty build folder and compiler cache, so
+its time includes the builds of the stream check and of the 2 and 4-core
+testbenches, 460 s before the change and 496 s after it, ahead of 216 s and
+91 s of test runs. It then ran again with the builds up to date, once with
+TB_JOBS=1, which runs the same tests one after the other as before the
+change, and once with TB_JOBS=4. make mutants ran right after the first
+make test-top. No pass of make test was on record, so every target first
+ran on an unchanged copy, which took 979 s before and 636 s after the
+change and which CI skips after a passing make test. The times are given
+below.
+
+=============  =================================  ========  =========  ==========
+Target         Run                                Time (s)  CPU (min)  Load
+=============  =================================  ========  =========  ==========
+make test-top  empty build folder, before              676       15.3  4 to 8
+make test-top  empty build folder, TB_JOBS=4           587       16.8  6 to 10
+make test-top  builds up to date, TB_JOBS=1            274        4.4  10 to 15
+make test-top  builds up to date, TB_JOBS=4             75        4.3  10 to 15
+make mutants   before                                5,610      170.0  8 to 24
+make mutants   after                                 3,279      187.1  8 to 19
+=============  =================================  ========  =========  ==========
+
+With four tests at once the top-level runs took 75 s instead of 274 s, for
+the same CPU time. From an empty build folder the two testbench builds,
+which still run one after the other, take most of the time of make
+test-top.
+
+make mutants failed before the change, because rows 8, 59, 74 and 75
+reached the 1,200 s wall-clock limit under this load, and passed after it
+with 63 rows killed and rows 17, 60 and 64 waived. Every row that names
+test-top was then killed by one test, smoke for rows 52, 57, 58 and 75,
+noiseless for row 59 and abort, the ninth test of the list, for row 74, and
+spent at most 13 s in its tests. These rows took 234 s to 716 s, nearly all
+of it in the builds of the 2 and 4-core testbenches of their copy. The rows
+of the other targets ran the same scripts in both runs and took 43 % less
+time in the second, so most of the difference between the two make mutants
+times comes from the load. The CPU time of make mutants did not fall. It
+was measured under a different load in each run, and before the change
+three of the rows that name test-top were stopped by the time limit, which
+also cut their CPU time.
 
 8. Mutants
 ==========
