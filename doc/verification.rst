@@ -1016,8 +1016,8 @@ loaded machine the bounded read runs take more than 400 s (dma_rd_short
 494 s and dma_rd_long 467 s in the later run).
 
 make test-top and make mutants were timed in this work tree before and
-after TB_JOBS and TB_STOP were added, on the same 8-core machine with 23
-GB. .ci/run was not run, and make test, lint, elab, formal and coverage
+after TB_JOBS and TB_STOP were added, on the same 8-core machine with
+23 GB. .ci/run was not run, and make test, lint, elab, formal and coverage
 were not timed, so whether the whole run now meets the half-hour aim is not
 known. TEST_JOBS and MUTANTS_JOBS were set to 4, and ccache was set up as
 .ci/run sets it. The machine was shared throughout with a layout run in
