@@ -196,7 +196,8 @@ PNR_SLICE_INPUTS := $(PNR_SISO_INPUTS) rtl/alc_slice.sv rtl/alc_skid.sv $(sort $
 PNR_SHARED_INPUTS := $(PNR_COMMON_INPUTS) rtl/alc_shared.sv $(sort $(wildcard rtl/alc_csr*.sv \
                      rtl/alc_jobq*.sv rtl/alc_dma*.sv)) rtl/alc_rst_sync.sv rtl/alc_skid.sv rtl/alc_gcd.sv \
                      rtl/alc_rem.sv rtl/alc_rr_arb.sv \
-                     $(wildcard syn/alc_shared/*.mk syn/alc_shared/*.tcl syn/alc_shared/*.sdc)
+                     syn/alc_slice/pdn.tcl $(wildcard syn/alc_shared/*.mk syn/alc_shared/*.tcl \
+                     syn/alc_shared/*.sdc)
 
 # Hashes of the sources of a level, one line a file. Whole-line comments
 # and blank lines of the SDC and the flow settings are left out, because

@@ -28,9 +28,10 @@ export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 # ----------------------------------------------------------------------------
 
 # M7 and above belong to the top, which drops its straps onto the block
-# pins on M6, as on alc_slice.
+# pins on M6, as on alc_slice, whose grid script serves here too: it adds
+# the alc_siso grid only where that block is placed.
 export MAX_ROUTING_LAYER = M6
-export PDN_TCL           = $(ALC_HOME)/syn/alc_shared/pdn.tcl
+export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
