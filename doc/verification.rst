@@ -2583,3 +2583,320 @@ make gl-reset starts the same netlist from X in Icarus and checks that
 every control output is known once reset has been released. On the
 netlist with the registered block ports (222,490 cells) the control outputs
 were known from cycle 4 to the end of the run at cycle 216.
+
+16. Known issues
+================
+
+Each entry below is a missed target, an unfinished check or a known
+weakness, with the reason. The README lists them one line each. None of
+them corrupts data or hangs the block in the tests run.
+
+16.1 Layout not finished
+------------------------
+
+The alc_siso block passes every check of `make pnr-siso` (0 unrouted nets, 0
+router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and
++6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice
+block was laid out twice before its ports were registered. The second of
+those runs routed every net with no router violation but missed at its
+ports: 856 registers fed from inputs failed setup at WC by up to 100.0 ps,
+behind disp_valid_i, which loaded about 200 job-context registers through a
+buffer tree, and 348 outputs failed hold at BC by up to 106.8 ps, launched
+at about 250 ps of tree latency against a far side taken to capture at 400
+ps. Every port of alc_slice and every slice-facing port of alc_shared now
+runs from a flop to a flop, and the port delays count from the latency of
+the port registers (doc/implementation.rst section 3), so that block no
+longer matches its sources. A run of `make pnr-slice` on the present RTL,
+with four threads beside other builds, had reached the first iteration of
+detailed route, at 18.6 GB, when these figures were written, so no layout
+figure of the present slice is given. The alc_shared block (`make
+pnr-shared`) and the top (`make pnr-top`) have not been laid out. A
+top-level tree built earlier over two slices with the shared units as loose
+cells of the top had about 1.5 ns of skew between those units and the
+slices, which the alc_shared block takes out of the top
+(doc/implementation.rst section 4).
+
+16.2 16-core timing only estimated
+----------------------------------
+
+The 16-core netlist meets 1,876 ps with +137.7 ps after repair_design (`make
+synth`), but without wires or a clock tree, because only the two-core build
+is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
+endpoints before the layout flow buffers them, as in the two-core build
+(section 16.14).
+
+16.3 Block port latencies estimated
+-----------------------------------
+
+The port delays of alc_slice and of the slice-facing ports of alc_shared
+count from far-side register latencies of 430 ps (WC) and 250 ps (BC), read
+from the port registers of the first slice tree, and the AXI4 and AXI4-Lite
+ports of alc_shared and the ports of the top from 380 ps and 150 ps and 400
+ps and 150 ps, estimates from the alc_siso tree (doc/implementation.rst
+section 3). They hold until the alc_shared block and the top are laid out,
+whose run times every path between the blocks again from the saved timing
+models and its own tree.
+
+16.4 Cells of the port registers
+--------------------------------
+
+Every handshake between alc_shared and a slice crosses two two-entry skid
+buffers, one on each side, so that each port runs from a flop to a flop and
+still carries one transfer per clock. Each buffer holds two payload
+registers and their enable selects, about 885 cells at the widths of the
+record and memory ports. At 16 cores this raised the slice from 83,233 to
+90,686 cells and alc_shared from 74,696 to 148,312 cells, and the 16-core
+build from 1,406,424 to 1,599,288 cells (`make synth`).
+
+16.5 Gate-level runs without timing or X
+----------------------------------------
+
+`make gl-top` is a zero-delay, two-state simulation, so it checks the logic
+of the netlist but neither its timing nor its handling of unknown values.
+Unknown values are checked only from X through reset, by `make gl-reset`.
+
+16.6 Longer proofs and gate-level tests not run again
+-----------------------------------------------------
+
+The port registers changed alc_jobq (its in-flight bound grew from two to
+six jobs per core) and added alc_shared and alc_skid. `make formal` and the
+tests of `make test` were run on the present RTL, but the longer proofs of
+`make formal-deep` and the gate-level tests of `make gl-top` were not, so
+their figures in the README belong to the earlier RTL.
+
+16.7 DMA proofs at reduced limits
+---------------------------------
+
+The alc_dma proofs run at two clients with the limits reduced to 2 reads, 2
+read slots per client and 2 writes. The 16-read and 8-write limits are
+reached in the Verilator replays, which check the same properties and the
+induction invariants as concurrent assertions, and in `make test-dma`. The
+write path is proved unbounded in `make formal`. The read path is proved
+unbounded only in `make formal-deep`, outside CI, because its proofs take
+384 s and 373 s, and CI checks it bounded at depths 12 and 13 (section 10).
+
+16.8 Job-queue proofs partial
+-----------------------------
+
+Exactly-once completion is proved unbounded only at one core, with the
+descriptor words, the verdict and the remainder and gcd units freed by
+cutpoints. CI proves it with one ring. With two rings the same proof takes
+477 s and runs in `make formal-deep`, outside CI. The RTL assertions of
+alc_jobq and the watched record are checked only up to depth 48. The job
+cycle bound (40 cycles) is proved only with fetch and validation abstracted,
+one core, one ring and every wait at most one cycle. Ring priority is proved
+at one core and two rings with the same cutpoints (`make formal`), so the
+overtaking of one higher-ring job by another, which needs three rings, is
+not proved.
+
+16.9 Read clients holding data back
+-----------------------------------
+
+A read client may leave beats untaken only while it has at most four bursts
+in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four
+such clients leave the others the full 16 reads (`make test-dma`, tests
+stall and hold). Eight or more at once, which only builds of more than eight
+clients allow, can still hold every reorder slot and stop the other clients
+until one of them takes a beat. The 16-core build stays well short of that
+in its top-level runs. At most two slice clients held data back at once in
+perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 6
+reads, and at most five in full, for 1 of its 44,587 cycles, holding at most
+15 slots and 10 reads. The holding clients never held every slot or every
+read, the 32 slots were never all busy and alc_jobq never held data back
+(`make perf-top TB_PLUSARGS=+READ_HOLD`, `make test-top-full
+TB_PLUSARGS=+READ_HOLD`, section 2.1). Nothing in the design keeps other job
+mixes from reaching eight.
+
+16.10 CRC early-stop hold above the planned figure
+--------------------------------------------------
+
+At N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 -
+(W + D) = 198.5, because backward issue stops for the whole hold. It stays
+within ceil(N/8) - W, which `make test-core` checks.
+
+16.11 Four replicas below the port rate
+---------------------------------------
+
+With four replicas the read port carries 0.83 beats per clock (bursts
+average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s.
+Clients that hold data back did not limit the reads in that run, because
+they never left the others fewer than 16 slots (`make perf-top
+TB_PLUSARGS=+READ_HOLD`).
+
+16.12 Coverage gaps
+-------------------
+
+Verilator puts no point on continuous assigns, and toggle coverage is not
+measured.
+
+16.13 Data registers without enables
+------------------------------------
+
+The branch and pipeline data registers of alc_acs and alc_ext load every
+cycle to save cells, which costs dynamic power while no step is valid.
+
+16.14 Hold before layout
+------------------------
+
+With an ideal clock and no wires, 1,633 endpoints of the two-core build miss
+hold at the fast corner by up to 12.3 ps (`make timing-layout` on the
+netlist of `make pnr-synth`). The worst of them are macro input pins driven
+straight from a flop, because the macro models ask 50 ps of hold at both
+corners. The slow corner holds by at least 37.3 ps, and setup holds by 255.7
+ps after repair_design. The layout flow buffers these paths, as it did in
+the alc_siso block.
+
+16.15 CI time
+-------------
+
+A `.ci/run` in a fresh clone on 8 cores, beside the alc_slice layout in
+detailed route (four threads, up to 18 GB) and other builds, took 117 s for
+lint, 2,513 s for test, 173 s for elab, 910 s for formal and 317 s for
+coverage. formal failed there, because the core_ctrl proof passed its 400 s
+limit at that load, and make mutants stopped when the disk of the machine
+filled. Run again in the same clone beside the layout, make formal passed in
+378 s (16.4 CPU-minutes) and make mutants killed the six rows it reached
+(24, 30, 38, 39, 57 and 58) before it was stopped to leave the machine to
+the layout. make test-top from an empty build folder took 676 s before its
+tests ran in slots and 587 s after (section 7), most of it building the two
+and four-core testbenches one after the other, and each mutant row of
+test-top spends most of its time on the same two builds. make mutants alone
+took 170 and 187 CPU-minutes in two runs beside other builds, so the aim of
+200 CPU-minutes for the whole run is likely missed, and the 1,800 s aim on 8
+cores is not shown to be met. Building the two testbenches side by side, and
+building for a mutant row only the testbench that its tests need, are the
+savings left.
+
+16.16 Layout memory
+-------------------
+
+The detailed route of the alc_slice block peaked at 23.1 GB with four
+threads in its run before the port registers (`make pnr-slice`), at the
+limit of a 24 GB machine, and a run without swap was stopped by the kernel
+at 21.7 GB. Each layout level target therefore makes a 16 GB swap file
+before its flow and removes it afterwards (PNR_SWAP_GB,
+doc/implementation.rst section 2). In the run on the present RTL the
+detailed route had reached 18.6 GB at 70% of its first iteration, with up to
+5.8 GB of swap in use beside other builds.
+
+16.17 Abort under DISPATCH_HOLD
+-------------------------------
+
+An abort completes only when the ring's passed descriptors can be validated
+and recorded. They queue in ring order behind the jobs that wait for
+dispatch, so while DISPATCH_HOLD is set, a job of the aborting ring behind a
+waiting job of another ring, in the second wait place or in validation,
+completes only after the hold is cleared and a core has taken the jobs ahead
+of it. doc/interface.rst section 9.3 states this, and abort_hold_order
+checks each wait order.
+
+16.18 Register timing seen only through reads
+---------------------------------------------
+
+RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only
+be seen through register reads, and the specification gives no cycle for
+AXI4-Lite read data, so regs_irq_latency checks them only to within two
+cycles at the top level. `make formal` proves on alc_csr that HALTED and
+PROD lead their IRQ_STATUS bits by one cycle and that the ring CTRL, the
+error capture and CWERR_SLOT change in the cycle of theirs, given the event
+timing of alc_jobq, which the jobq prio task proves (section 9.1). The path
+from the AXI4 write response to the event port is not proved. At the top
+level, regs_same_cycle fixes the error capture and the ring CTRL change of
+an abort that ends after a record to the cycle of IRQ_STATUS, through writes
+that meet that cycle. The CTRL change of an abort that ends two cycles after
+its own write is checked there only from the cycle after it, because two
+write responses of the register port come at least three cycles apart.
+
+16.19 Stimulus tied to RTL timing
+---------------------------------
+
+Each long-running top-level testbench process (the test sequence, the five
+channel loops of the AXI memory model, the completion consumer, the ring
+submitters of axi_rings_small and the table loop of regs_tables) draws from
+a stream of its own, seeded from +verilator+seed and a fixed name, and the
+AXI4-Lite driver draws from its own stream and gives the caller's stream
+state back, so memory latency, backpressure, register polling and record
+timing no longer move the jobs and profiles that a fixed-seed test draws.
+tb_ctrl does the same for its test sequence, the read and write sides of its
+memory model and each core stub. Still tied to timing are draws that a test
+makes a number of times that the design decides, the order in which
+processes take the shared tags and buffer addresses (axi_rings_small), the
+memory models' own draws and the other unit testbenches. The four top-level
+seed cases and prio_seed1079 of tb_ctrl keep their seeds but no longer
+replay the stimulus that failed, and the seeding rests on Verilator 5.052
+behaviour, which `make test-top` checks first with dv/tb/rng_check.sv
+(section 13).
+
+16.20 Abort and watchdog in one cycle
+-------------------------------------
+
+Doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job
+in the cycle its watchdog expires. The expiry cycle cannot be seen at the
+ports, so spec_abort_race sweeps the abort across it cycle by cycle and
+checks one record per job, ABORTED up to one offset and TIMEOUT after it,
+and ABORT_DONE, but not which offset is the tie.
+
+16.21 Validation time
+---------------------
+
+Each descriptor that reaches the profile reads now takes about 24 cycles
+more, because the mask patterns are read twice and the stream lengths are
+formed step by step for the end check.
+
+16.22 Mutant kills that rest on seeds
+-------------------------------------
+
+Row 59 is killed by the check that no bus valid is high in or just after
+reset, which fired at cycle 0 in 16 of the 41 top-level tests of the list
+when it was measured, on their seeds. Row 53 shows that no top-level test
+reaches the a-priori clip at -217 with an unsaturated result, which only
+test-siso checks.
+
+16.23 Abort windows seen through assertions
+-------------------------------------------
+
+Core abort_window and abort_window_crc sweep the abort cycle of a half over
+fixed windows around the end of each kind of half-iteration and around the
+free of an aborted half (section 3). On the RTL from before the two abort
+fixes of alc_core_ctrl (a half started while alc_siso still flushed, and a
+job dispatched into a half whose permutation set-up was still being read)
+they fail through the assertions a_start_engine_idle and a_perm_cfg_reduce,
+but the scoreboard sees wrong results only for the first and only in CRC
+mode, so a build without assertions would miss the second. The window after
+the last step of a decoder-1 pass is placed by the step count of
+doc/units.rst section 6, not by a port event.
+
+16.24 alc_siso steps during a flush
+-----------------------------------
+
+In_ready_o of alc_siso does not look at its flush, so alc_siso relies on
+alc_core_ctrl never starting a half-iteration before idle_o, which only
+assertions check.
+
+16.25 Abort waits for the permutation
+-------------------------------------
+
+Alc_perm is not cancelled with the fetch, so an abort just after a decoder-1
+pass waits up to 12 cycles for a permutation set-up whose result is
+discarded.
+
+16.26 Priority test timing
+--------------------------
+
+The stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against
+a validation latency of about 50 cycles, which the specification does not
+give. No port shows the end of a validation, and a form that waited on port
+events instead never reached a ring 0 job dispatched ahead of a waiting ring
+3 job (section 12), so the fixed waits are kept. The bound of two
+higher-ring dispatches after a descriptor's last beat, both fetched before
+it, is proved on alc_jobq at one core and two rings (`make formal`, section
+9), not at four rings.
+
+16.27 Widths defined again in the alc_siso units
+------------------------------------------------
+
+The three children of alc_siso define their window, offset and head widths
+locally instead of taking the package types of alc_pkg. Changing them
+changes the sources of the saved alc_siso block, which would then have to be
+laid out again, so they are changed when alc_siso is laid out again for
+another reason.
