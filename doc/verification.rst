@@ -2757,15 +2757,16 @@ limit at that load, and make mutants stopped when the disk of the machine
 filled. Run again in the same clone beside the layout, make formal passed in
 378 s (16.4 CPU-minutes) and make mutants killed the six rows it reached
 (24, 30, 38, 39, 57 and 58) before it was stopped to leave the machine to
-the layout. make test-top from an empty build folder took 676 s before its
-tests ran in slots and 587 s after (section 7), most of it building the two
-and four-core testbenches one after the other, and each mutant row of
-test-top spends most of its time on the same two builds. make mutants alone
-took 170 and 187 CPU-minutes in two runs beside other builds, so the aim of
-200 CPU-minutes for the whole run is likely missed, and the 1,800 s aim on 8
-cores is not shown to be met. Building the two testbenches side by side, and
-building for a mutant row only the testbench that its tests need, are the
-savings left.
+the layout. The rows of the changed files, 48, 49, 74 and 75, were then run
+alone and killed (299 s, 16.5 CPU-minutes, four at once). make test-top from
+an empty build folder took 676 s before its tests ran in slots and 587 s
+after (section 7), most of it building the two and four-core testbenches one
+after the other, and each mutant row of test-top spends most of its time on
+the same two builds. make mutants alone took 170 and 187 CPU-minutes in two
+runs beside other builds, so the aim of 200 CPU-minutes for the whole run is
+likely missed, and the 1,800 s aim on 8 cores is not shown to be met.
+Building the two testbenches side by side, and building for a mutant row
+only the testbench that its tests need, are the savings left.
 
 16.16 Layout memory
 -------------------
