@@ -2607,12 +2607,21 @@ ps. Every port of alc_slice and every slice-facing port of alc_shared now
 runs from a flop to a flop, and the port delays count from the latency of
 the port registers (doc/implementation.rst section 3), so that block no
 longer matches its sources. A run of `make pnr-slice` on the present RTL,
-with four threads beside other builds, had reached the first iteration of
-detailed route, at 18.6 GB, when these figures were written, so no layout
-figure of the present slice is given. The alc_shared block (`make
-pnr-shared`) and the top (`make pnr-top`) have not been laid out. A
-top-level tree built earlier over two slices with the shared units as loose
-cells of the top had about 1.5 ns of skew between those units and the
+with four threads beside other builds, was stopped in the second iteration
+of detailed route when the working time ran out, so it saved no block. Its
+global-route report (5_global_route.rpt of the flow, read outside the make
+targets) gave 58,547 cells without taps and end caps, close to the limit of
+60,000, and 24 macros. Every port path met: the worst output path by +511.6
+ps of setup at WC (rd_ready_o) and +127.2 ps of hold at BC (rec_o), the
+worst input path by +116.5 ps and +3.1 ps (rst_ni). Inside the slice, setup
+missed by 5.6 ps at WC (from a row register of an input RAM to the channel
+error count of alc_enc) and hold by 12.6 ps at BC at a macro input pin, with
+672 hold buffers placed, before detailed route and the repair that follows
+it. The steps up to global route took 102 minutes and detailed route had run
+58 minutes, its first iteration ending with 7,897 violations. The alc_shared
+block (`make pnr-shared`) and the top (`make pnr-top`) have not been laid
+out. A top-level tree built earlier over two slices with the shared units as
+loose cells of the top had about 1.5 ns of skew between those units and the
 slices, which the alc_shared block takes out of the top
 (doc/implementation.rst section 4).
 
@@ -2777,8 +2786,10 @@ limit of a 24 GB machine, and a run without swap was stopped by the kernel
 at 21.7 GB. Each layout level target therefore makes a 16 GB swap file
 before its flow and removes it afterwards (PNR_SWAP_GB,
 doc/implementation.rst section 2). In the run on the present RTL the
-detailed route had reached 18.6 GB at 70% of its first iteration, with up to
-5.8 GB of swap in use beside other builds.
+detailed route reached 20.0 GB in its second iteration, with up to 5.8 GB of
+swap in use beside other builds. While it ran, the disk filled with the
+build folders of other runs, and the flow's route log lost its lines from
+then on, while the make log of the level kept them.
 
 16.17 Abort under DISPATCH_HOLD
 -------------------------------

@@ -113,7 +113,7 @@ repair_design, with no wires and an ideal clock.
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso` |
-| alc_slice block layout | laid out again on the present RTL, but the run had not finished, so no figure is given, and the saved block is of the RTL before the port registers (doc/verification.rst 16.1) | | `make pnr-slice` |
+| alc_slice block layout | run again on the present RTL, stopped in detailed route when the working time ran out. After global route: 58,547 cells and 24 macros, every port path met (worst output +511.6 ps setup WC and +127.2 ps hold BC, worst input +116.5 ps and +3.1 ps), worst setup -5.6 ps WC inside the slice and worst hold -12.6 ps BC at a macro pin, before detailed route and the final repair (flow report, doc/verification.rst 16.1) | | `make pnr-slice` |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
@@ -135,7 +135,7 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout not finished: the alc_slice block of the present RTL has not finished its layout, and the alc_shared block and the top have not been laid out (16.1).
+- Layout not finished: the alc_slice block of the present RTL was run again on the present RTL but stopped in detailed route, and the alc_shared block and the top have not been laid out (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist without wires or a clock tree (16.2).
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.4).
