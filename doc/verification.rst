@@ -2617,8 +2617,8 @@ worst input path by +116.5 ps and +3.1 ps (rst_ni). Inside the slice, setup
 missed by 5.6 ps at WC (from a row register of an input RAM to the channel
 error count of alc_enc) and hold by 12.6 ps at BC at a macro input pin, with
 672 hold buffers placed, before detailed route and the repair that follows
-it. The steps up to global route took 102 minutes and detailed route had run
-58 minutes, its first iteration ending with 7,897 violations. The alc_shared
+it. The steps up to global route took 122 minutes and detailed route had run
+about an hour, its first iteration ending with 14,602 violations. The alc_shared
 block (`make pnr-shared`) and the top (`make pnr-top`) have not been laid
 out. A top-level tree built earlier over two slices with the shared units as
 loose cells of the top had about 1.5 ns of skew between those units and the
