@@ -178,7 +178,10 @@ while its reads were in flight. In each case the kept bursts of a ring
 arrive in slot order from its consumer index, so the slot taken from that
 index is the slot that was read. At most 2 NUM_CORES + 3 jobs can be open at
 once (the job in validation, the held job, two halves per core and the
-queued record), which the narrowed job counters hold. With MAX_COUPLES 512 a
+queued record), which the narrowed job counters hold. Since the block ports were
+registered, up to four finished records of each core also wait in the port
+buffers, so up to (2 + 4) NUM_CORES + 3 jobs can be open, which the
+counters, now sized for (2 + 4) NUM_CORES + 8, still hold. With MAX_COUPLES 512 a
 P0 or Q above 1,023 no longer fits the remainder operands, but the range
 check uses the full width and rejects it as BAD_PERMUTATION. No fault was
 found.

@@ -6,8 +6,8 @@ Allalin-CTC unit interfaces
 ============
 
 alc_top instances one alc_shared and NUM_CORES alc_slice wrappers. The
-layout places each alc_slice as a block beside alc_shared, which is placed
-at the top level. alc_shared holds the reset synchronizer, alc_csr, alc_jobq
+layout places the alc_slice and alc_shared blocks side by side at the top
+level. alc_shared holds the reset synchronizer, alc_csr, alc_jobq
 and alc_dma, and registers every port towards the slices (section 4).
 alc_jobq contains alc_jobq_fetch, alc_jobq_valid and alc_jobq_cmpl, and
 alc_jobq_valid contains alc_rem, alc_gcd and the stream-end check

@@ -2618,11 +2618,11 @@ missed by 5.6 ps at WC (from a row register of an input RAM to the channel
 error count of alc_enc) and hold by 12.6 ps at BC at a macro input pin, with
 672 hold buffers placed, before detailed route and the repair that follows
 it. The steps up to global route took 122 minutes and detailed route had run
-about an hour, its first iteration ending with 14,602 violations. The alc_shared
-block (`make pnr-shared`) and the top (`make pnr-top`) have not been laid
-out. A top-level tree built earlier over two slices with the shared units as
-loose cells of the top had about 1.5 ns of skew between those units and the
-slices, which the alc_shared block takes out of the top
+about an hour, its first iteration ending with 14,602 violations. The
+alc_shared block (`make pnr-shared`) and the top (`make pnr-top`) have not
+been laid out. A top-level tree built earlier over two slices with the
+shared units as loose cells of the top had about 1.5 ns of skew between
+those units and the slices, which the alc_shared block takes out of the top
 (doc/implementation.rst section 4).
 
 16.2 16-core timing only estimated
@@ -2632,7 +2632,7 @@ The 16-core netlist meets 1,876 ps with +137.7 ps after repair_design (`make
 synth`), but without wires or a clock tree, because only the two-core build
 is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
 endpoints before the layout flow buffers them, as in the two-core build
-(section 16.14).
+(section 16.15).
 
 16.3 Block port latencies estimated
 -----------------------------------
@@ -2646,7 +2646,19 @@ section 3). They hold until the alc_shared block and the top are laid out,
 whose run times every path between the blocks again from the saved timing
 models and its own tree.
 
-16.4 Cells of the port registers
+16.4 Port change not reviewed
+-----------------------------
+
+The requirements ask that later work which changes the architecture gets the
+same design review as the plan, by reviewers with no part in it who work
+concrete cases through it. The registered block ports, alc_shared and the
+dispatch promise of alc_slice were specified, built and tested
+(doc/units.rst sections 1, 2 and 4, the top-level tests spec_cring_backlog,
+spec_idle_first and spec_backlog_cut, the proof of alc_skid and a seed sweep
+of 3,000 runs), but no such review has been held, so doc/design_review.rst
+has no rows for them.
+
+16.5 Cells of the port registers
 --------------------------------
 
 Every handshake between alc_shared and a slice crosses two two-entry skid
@@ -2657,14 +2669,14 @@ record and memory ports. At 16 cores this raised the slice from 83,233 to
 90,686 cells and alc_shared from 74,696 to 148,312 cells, and the 16-core
 build from 1,406,424 to 1,599,288 cells (`make synth`).
 
-16.5 Gate-level runs without timing or X
+16.6 Gate-level runs without timing or X
 ----------------------------------------
 
 `make gl-top` is a zero-delay, two-state simulation, so it checks the logic
 of the netlist but neither its timing nor its handling of unknown values.
 Unknown values are checked only from X through reset, by `make gl-reset`.
 
-16.6 Longer proofs and gate-level tests not run again
+16.7 Longer proofs and gate-level tests not run again
 -----------------------------------------------------
 
 The port registers changed alc_jobq (its in-flight bound grew from two to
@@ -2673,7 +2685,7 @@ tests of `make test` were run on the present RTL, but the longer proofs of
 `make formal-deep` and the gate-level tests of `make gl-top` were not, so
 their figures in the README belong to the earlier RTL.
 
-16.7 DMA proofs at reduced limits
+16.8 DMA proofs at reduced limits
 ---------------------------------
 
 The alc_dma proofs run at two clients with the limits reduced to 2 reads, 2
@@ -2684,7 +2696,7 @@ write path is proved unbounded in `make formal`. The read path is proved
 unbounded only in `make formal-deep`, outside CI, because its proofs take
 384 s and 373 s, and CI checks it bounded at depths 12 and 13 (section 10).
 
-16.8 Job-queue proofs partial
+16.9 Job-queue proofs partial
 -----------------------------
 
 Exactly-once completion is proved unbounded only at one core, with the
@@ -2698,8 +2710,8 @@ at one core and two rings with the same cutpoints (`make formal`), so the
 overtaking of one higher-ring job by another, which needs three rings, is
 not proved.
 
-16.9 Read clients holding data back
------------------------------------
+16.10 Read clients holding data back
+------------------------------------
 
 A read client may leave beats untaken only while it has at most four bursts
 in flight (doc/units.rst section 2, assertion a_hold_rule), so up to four
@@ -2716,14 +2728,14 @@ read, the 32 slots were never all busy and alc_jobq never held data back
 TB_PLUSARGS=+READ_HOLD`, section 2.1). Nothing in the design keeps other job
 mixes from reaching eight.
 
-16.10 CRC early-stop hold above the planned figure
+16.11 CRC early-stop hold above the planned figure
 --------------------------------------------------
 
 At N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 -
 (W + D) = 198.5, because backward issue stops for the whole hold. It stays
 within ceil(N/8) - W, which `make test-core` checks.
 
-16.11 Four replicas below the port rate
+16.12 Four replicas below the port rate
 ---------------------------------------
 
 With four replicas the read port carries 0.83 beats per clock (bursts
@@ -2732,19 +2744,19 @@ Clients that hold data back did not limit the reads in that run, because
 they never left the others fewer than 16 slots (`make perf-top
 TB_PLUSARGS=+READ_HOLD`).
 
-16.12 Coverage gaps
+16.13 Coverage gaps
 -------------------
 
 Verilator puts no point on continuous assigns, and toggle coverage is not
 measured.
 
-16.13 Data registers without enables
+16.14 Data registers without enables
 ------------------------------------
 
 The branch and pipeline data registers of alc_acs and alc_ext load every
 cycle to save cells, which costs dynamic power while no step is valid.
 
-16.14 Hold before layout
+16.15 Hold before layout
 ------------------------
 
 With an ideal clock and no wires, 1,633 endpoints of the two-core build miss
@@ -2755,7 +2767,7 @@ corners. The slow corner holds by at least 37.3 ps, and setup holds by 255.7
 ps after repair_design. The layout flow buffers these paths, as it did in
 the alc_siso block.
 
-16.15 CI time
+16.16 CI time
 -------------
 
 A `.ci/run` in a fresh clone on 8 cores, beside the alc_slice layout in
@@ -2777,7 +2789,7 @@ likely missed, and the 1,800 s aim on 8 cores is not shown to be met.
 Building the two testbenches side by side, and building for a mutant row
 only the testbench that its tests need, are the savings left.
 
-16.16 Layout memory
+16.17 Layout memory
 -------------------
 
 The detailed route of the alc_slice block peaked at 23.1 GB with four
@@ -2791,7 +2803,7 @@ swap in use beside other builds. While it ran, the disk filled with the
 build folders of other runs, and the flow's route log lost its lines from
 then on, while the make log of the level kept them.
 
-16.17 Abort under DISPATCH_HOLD
+16.18 Abort under DISPATCH_HOLD
 -------------------------------
 
 An abort completes only when the ring's passed descriptors can be validated
@@ -2802,7 +2814,7 @@ completes only after the hold is cleared and a core has taken the jobs ahead
 of it. doc/interface.rst section 9.3 states this, and abort_hold_order
 checks each wait order.
 
-16.18 Register timing seen only through reads
+16.19 Register timing seen only through reads
 ---------------------------------------------
 
 RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only
@@ -2819,7 +2831,7 @@ that meet that cycle. The CTRL change of an abort that ends two cycles after
 its own write is checked there only from the cycle after it, because two
 write responses of the register port come at least three cycles apart.
 
-16.19 Stimulus tied to RTL timing
+16.20 Stimulus tied to RTL timing
 ---------------------------------
 
 Each long-running top-level testbench process (the test sequence, the five
@@ -2839,7 +2851,7 @@ replay the stimulus that failed, and the seeding rests on Verilator 5.052
 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv
 (section 13).
 
-16.20 Abort and watchdog in one cycle
+16.21 Abort and watchdog in one cycle
 -------------------------------------
 
 Doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job
@@ -2848,14 +2860,14 @@ ports, so spec_abort_race sweeps the abort across it cycle by cycle and
 checks one record per job, ABORTED up to one offset and TIMEOUT after it,
 and ABORT_DONE, but not which offset is the tie.
 
-16.21 Validation time
+16.22 Validation time
 ---------------------
 
 Each descriptor that reaches the profile reads now takes about 24 cycles
 more, because the mask patterns are read twice and the stream lengths are
 formed step by step for the end check.
 
-16.22 Mutant kills that rest on seeds
+16.23 Mutant kills that rest on seeds
 -------------------------------------
 
 Row 59 is killed by the check that no bus valid is high in or just after
@@ -2864,7 +2876,7 @@ when it was measured, on their seeds. Row 53 shows that no top-level test
 reaches the a-priori clip at -217 with an unsaturated result, which only
 test-siso checks.
 
-16.23 Abort windows seen through assertions
+16.24 Abort windows seen through assertions
 -------------------------------------------
 
 Core abort_window and abort_window_crc sweep the abort cycle of a half over
@@ -2878,21 +2890,21 @@ mode, so a build without assertions would miss the second. The window after
 the last step of a decoder-1 pass is placed by the step count of
 doc/units.rst section 6, not by a port event.
 
-16.24 alc_siso steps during a flush
+16.25 alc_siso steps during a flush
 -----------------------------------
 
 In_ready_o of alc_siso does not look at its flush, so alc_siso relies on
 alc_core_ctrl never starting a half-iteration before idle_o, which only
 assertions check.
 
-16.25 Abort waits for the permutation
+16.26 Abort waits for the permutation
 -------------------------------------
 
 Alc_perm is not cancelled with the fetch, so an abort just after a decoder-1
 pass waits up to 12 cycles for a permutation set-up whose result is
 discarded.
 
-16.26 Priority test timing
+16.27 Priority test timing
 --------------------------
 
 The stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against
@@ -2904,7 +2916,7 @@ higher-ring dispatches after a descriptor's last beat, both fetched before
 it, is proved on alc_jobq at one core and two rings (`make formal`, section
 9), not at four rings.
 
-16.27 Widths defined again in the alc_siso units
+16.28 Widths defined again in the alc_siso units
 ------------------------------------------------
 
 The three children of alc_siso define their window, offset and head widths
