@@ -7,8 +7,9 @@ Allalin-CTC unit interfaces
 
 alc_top instances one alc_shared and NUM_CORES alc_slice wrappers. The
 layout places the alc_slice and alc_shared blocks side by side at the top
-level. alc_shared holds the reset synchronizer, alc_csr, alc_jobq
-and alc_dma, and registers every port towards the slices (section 4).
+level. alc_shared holds the reset synchronizer, alc_csr, alc_jobq,
+alc_dma and alc_shared_disp, and registers every port towards the slices
+(section 4). alc_shared_disp holds the dispatch and status registers.
 alc_jobq contains alc_jobq_fetch, alc_jobq_valid and alc_jobq_cmpl, and
 alc_jobq_valid contains alc_rem, alc_gcd and the stream-end check
 alc_jobq_valid_ends (section 3). Each alc_slice contains alc_derm, alc_core,
@@ -33,6 +34,7 @@ children holds one alc_acs. alc_enc contains its own alc_perm.
    |   |   |   `-- alc_jobq_valid_ends - stream lengths, end addresses
    |   |   `-- alc_jobq_cmpl ---- record queue, completion ring writes
    |   |-- alc_dma ------------ AXI4 manager, client 0 = jobq, client 1+c = slice c
+   |   |-- alc_shared_disp ---- dispatch and status ports of every slice
    |   `-- alc_skid [c] x 5 --- record and memory client ports of slice c
    `-- alc_slice [c]
        |-- alc_skid x 5 ------- record and memory client ports
@@ -385,16 +387,72 @@ of the copy. The slice takes disp_ctx_i into its dispatch register in the
 cycle of disp_valid_i, and alc_core takes the job from that register in the
 next cycle. disp_ready_o is low in the two cycles after a job arrives and
 can rise in the third, when the other half of the core is FREE. The
-assertion a_slice_disp_promised checks the rule at the slice, and
-a_shared_disp_promised checks it at alc_jobq.
+assertion a_slice_disp_promised checks the rule at the slice, and the
+dispatch checks of alc_shared_disp (below) check it where the jobs leave
+alc_shared.
 
 alc_jobq picks a core from disp_ready_o and idle_o registered once more in
-alc_shared, so the copy it acts on is two cycles old when the job arrives.
-alc_shared sends the job that alc_jobq picked in cycle t from its own flops
-in cycle t + 1, and alc_core takes it in cycle t + 2. alc_shared holds the
-core back from the pick in cycles t + 1 and t + 2, and from cycle t + 3 the
-copy has fallen. A half that becomes FREE in cycle t takes its next job in
-cycle t + 4 at the earliest.
+alc_shared_disp, so the copy it acts on is two cycles old when the job
+arrives. alc_shared_disp sends the job that alc_jobq picked in cycle t from
+its own flops in cycle t + 1, and alc_core takes it in cycle t + 2.
+alc_shared_disp holds the core back from the pick in cycles t + 1 and
+t + 2, and from cycle t + 3 the copy has fallen. A half that becomes FREE
+in cycle t takes its next job in cycle t + 4 at the earliest.
+
+The ports of alc_shared_disp are listed below. Its ports towards the slices
+carry the names of the alc_shared ports they are connected to, with no
+logic between, so the checks at these ports see what the slices see.
+
+.. list-table:: alc_shared_disp ports
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - jobq_valid_i[NUM_CORES], jobq_ctx_i (alc_job_ctx_t)
+     - in
+     - the pick of alc_jobq and the job's context
+   * - jobq_ready_o[NUM_CORES]
+     - out
+     - disp_ready_i registered once, low while a job is on its way to the core
+   * - jobq_idle_o[NUM_CORES]
+     - out
+     - idle_i registered once, low while a job is on its way to the core
+   * - core_busy_o[NUM_CORES]
+     - out
+     - busy_i registered once, high while a job is on its way to the core, to alc_csr
+   * - abort_ring_i[4]
+     - in
+     - ring aborts of alc_jobq
+   * - disp_valid_o[NUM_CORES], disp_ctx_o (alc_job_ctx_t)
+     - out
+     - the pick and context registered once, to the slices
+   * - disp_ready_i[NUM_CORES], idle_i[NUM_CORES], busy_i[NUM_CORES]
+     - in
+     - disp_ready_o, idle_o and busy_o of the slices
+   * - abort_ring_o[4]
+     - out
+     - abort_ring_i registered once, to the slices
+
+The assertions below check the dispatch port of every core at
+alc_shared_disp. A send is a cycle with disp_valid_o high for that core.
+The pending flag of a core is set by a send and cleared once disp_ready_i
+of that core has been seen low. It is kept for the checks alone and is not
+synthesized.
+
+.. list-table:: Dispatch checks of alc_shared_disp
+   :header-rows: 1
+
+   * - assertion
+     - fails when
+   * - a_shared_disp_onehot
+     - more than one core is sent a job in one cycle
+   * - a_shared_disp_port_ready
+     - a job is sent to a core whose disp_ready_i is low in that cycle
+   * - a_shared_disp_pending
+     - a job is sent to a core whose pending flag is set
+   * - a_shared_disp_back_to_back
+     - a job is sent to a core that was sent one in the cycle before
 
 idle_o and busy_o show the core one cycle late and count a job on its way
 into the core as held. alc_csr receives busy_o registered once more and set

@@ -1164,8 +1164,9 @@ also cut their CPU time.
 
 Every row of dv/mutants/mutants.tsv is a deliberate test bug. It names one
 line of RTL, its replacement and the test target that must fail once the
-replacement is applied to a copy of rtl/ and dv/ under build/mutants. The
-product RTL is never changed. An enabled row must be killed, which means
+replacement is applied to a copy of rtl/ and dv/ under build/mutants, or
+under the folder named by BUILD when it is set. The product RTL is never
+changed. An enabled row must be killed, which means
 that its target fails for a reason other than a build error or a wall-clock
 time-out. The cycle watchdog of a testbench counts as a kill. A waived row
 is run and reported as well, but does not fail make mutants. A row with the
@@ -1290,7 +1291,8 @@ alc_ram_1rw_macro.sv       64        0         0     0         0  test-ram
 alc_rem.sv                 91       10         3     1         1  test-ctrl
 alc_rr_arb.sv              54        5         5     1         1  test-dma
 alc_rst_sync.sv            32        0         1     1         1  test-top
-alc_shared.sv             520       29         2     2         2  test-top
+alc_shared.sv             496       22         1     2         2  test-top
+alc_shared_disp.sv        102        1         0     1         1  test-top
 alc_siso.sv               545       47         9     2         2  test-siso
 alc_siso_acq.sv           155       16         5     1         1  test-siso
 alc_siso_bound.sv         144       17         4     1         1  test-siso
@@ -1300,8 +1302,10 @@ alc_slice.sv              599       29         8     2         2  test-top
 alc_top.sv                244        0         0     0         0  test-top
 ======================  =====  =======  ========  ====  ========  ================
 
-Leaving out the replaced row 64, the 67 rows are 34 control and 33
-datapath rows, and every file holds the rows that the rules require.
+Leaving out the replaced row 64, the 68 rows are 35 control and 33
+datapath rows, and every file holds the rows that the rules require. Row
+79 was chosen rather than drawn (see the end of this section), so the
+control rows are two ahead of the datapath rows.
 
 One target exists for mutant rows alone. test-mutkill builds the slice
 testbenches of test-slice and stops each run at its first error. The rows
@@ -1524,6 +1528,7 @@ Row   Line                         Test              Status    Result    Time (s
 76    alc_jobq_valid_ends.sv:135   test-ctrl         enabled   killed          12
 77    alc_derm_sum.sv:89           test-slice        enabled   killed          15
 78    alc_skid.sv:65               test-top          enabled   killed        1002
+79    alc_shared_disp.sv:66        test-top          enabled   killed         388
 ====  ===========================  ================  ========  ========  ========
 
 Three of the new rows needed more than the test of their area.
@@ -1611,6 +1616,24 @@ of the top testbench that no bus valid or ready is high in or just after
 reset. The check fired at cycle 0 in 16 of the 41 tests of the list when
 it was measured, while the units still held their random initial state, so
 the kill rests on the seeds of those tests.
+
+Row 79 was chosen rather than drawn, because draw.sh applies no operator
+to a single | and so never offers the line. It drops disp_sent_q from the
+hold-off of alc_shared_disp, so a core is held back from the pick for one
+cycle after a send instead of two, and alc_jobq can pick it again on the
+stale copy of disp_ready_o. The row was run alone with
+bash dv/mutants/run.sh -j 1 79 beside a layout run. The baseline of
+test-top on an unchanged copy passed its 67 tests and the stream check. On
+the mutated copy smoke passed, and noiseless (2 cores) failed at time
+24,285 (testbench cycle 2,428), where a job reached slice 1 while its
+disp_ready_o was low. a_slice_disp_promised stopped the run. Run again with a higher error limit, the same test shows
+a_shared_disp_port_ready failing in the same cycle and a_slice_disp_taken
+failing from the next cycle on. a_shared_disp_pending and
+a_shared_disp_back_to_back do not fire, because the slice's ready had been
+seen low between the two sends. Once the dispatch ports had moved out of
+alc_shared, rows 58 and 59 were run again with
+bash dv/mutants/run.sh -j 1 58 59, and both were killed in smoke (145 s
+and 393 s).
 
 9. Job-queue proofs
 ===================

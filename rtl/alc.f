@@ -40,5 +40,6 @@ alc_enc_acc.sv
 alc_enc.sv
 alc_out.sv
 alc_slice.sv
+alc_shared_disp.sv
 alc_shared.sv
 alc_top.sv

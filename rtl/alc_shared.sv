@@ -383,49 +383,24 @@ module alc_shared
   // Dispatch and status ports
   // ==========================================================================
 
-  // A slice keeps disp_ready_o high until a job reaches it, but the copy
-  // seen here is two cycles old. A core is therefore held back from the
-  // pick for the two cycles after a job was sent to it.
-  logic         [    NUM_CORES-1:0] disp_valid_q;
-  logic         [    NUM_CORES-1:0] disp_sent_q;
-  alc_job_ctx_t                     disp_ctx_q;
-  logic         [    NUM_CORES-1:0] disp_ready_q;
-  logic         [    NUM_CORES-1:0] idle_q;
-  logic         [    NUM_CORES-1:0] busy_q;
-  logic         [ALC_NUM_RINGS-1:0] abort_ring_q;
-  logic         [    NUM_CORES-1:0] on_the_way;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      disp_valid_q <= '0;
-      disp_sent_q  <= '0;
-      disp_ready_q <= '0;
-      idle_q       <= '0;
-      busy_q       <= '0;
-      abort_ring_q <= '0;
-    end else begin
-      disp_valid_q <= jobq_disp_valid;
-      disp_sent_q  <= disp_valid_q;
-      disp_ready_q <= disp_ready_i;
-      idle_q       <= idle_i;
-      busy_q       <= busy_i;
-      abort_ring_q <= abort_ring;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (|jobq_disp_valid) begin
-      disp_ctx_q <= jobq_disp_ctx;
-    end
-  end
-
-  assign on_the_way      = disp_valid_q | disp_sent_q;
-  assign jobq_disp_ready = disp_ready_q & ~on_the_way;
-  assign jobq_idle       = idle_q & ~on_the_way;
-  assign core_busy       = busy_q | on_the_way;
-  assign disp_valid_o    = disp_valid_q;
-  assign disp_ctx_o      = disp_ctx_q;
-  assign abort_ring_o    = abort_ring_q;
+  alc_shared_disp #(
+    .NUM_CORES(NUM_CORES)
+  ) u_disp (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .jobq_valid_i(jobq_disp_valid),
+    .jobq_ready_o(jobq_disp_ready),
+    .jobq_ctx_i  (jobq_disp_ctx),
+    .jobq_idle_o (jobq_idle),
+    .core_busy_o (core_busy),
+    .abort_ring_i(abort_ring),
+    .disp_valid_o(disp_valid_o),
+    .disp_ready_i(disp_ready_i),
+    .disp_ctx_o  (disp_ctx_o),
+    .idle_i      (idle_i),
+    .busy_i      (busy_i),
+    .abort_ring_o(abort_ring_o)
+  );
 
   // ==========================================================================
   // Slice ports
@@ -514,7 +489,8 @@ module alc_shared
   // Assertions
   // ==========================================================================
 
-  `ALC_ASSERT(a_shared_disp_onehot, $onehot0(disp_valid_o))
-  `ALC_ASSERT(a_shared_disp_promised, (jobq_disp_valid & ~jobq_disp_ready) == '0)
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_port_checks
+    `ALC_ASSERT_HANDSHAKE(a_shared_rec_hold, rec_valid_i[core], rec_ready_o[core], rec_i[core])
+  end
 
 endmodule

@@ -193,7 +193,7 @@ PNR_SISO_INPUTS  := $(PNR_COMMON_INPUTS) $(sort $(wildcard rtl/alc_siso*.sv)) rt
 PNR_SLICE_INPUTS := $(PNR_SISO_INPUTS) rtl/alc_slice.sv rtl/alc_skid.sv $(sort $(wildcard rtl/alc_core*.sv \
                     rtl/alc_derm*.sv rtl/alc_enc*.sv)) rtl/alc_out.sv rtl/alc_perm.sv rtl/alc_crc.sv \
                     $(wildcard syn/alc_slice/*.mk syn/alc_slice/*.tcl syn/alc_slice/*.sdc)
-PNR_SHARED_INPUTS := $(PNR_COMMON_INPUTS) rtl/alc_shared.sv $(sort $(wildcard rtl/alc_csr*.sv \
+PNR_SHARED_INPUTS := $(PNR_COMMON_INPUTS) $(sort $(wildcard rtl/alc_shared*.sv rtl/alc_csr*.sv \
                      rtl/alc_jobq*.sv rtl/alc_dma*.sv)) rtl/alc_rst_sync.sv rtl/alc_skid.sv rtl/alc_gcd.sv \
                      rtl/alc_rem.sv rtl/alc_rr_arb.sv \
                      syn/alc_slice/pdn.tcl $(wildcard syn/alc_shared/*.mk syn/alc_shared/*.tcl \

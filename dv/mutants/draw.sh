@@ -32,7 +32,8 @@ declare -A target=(
   [alc_ram_1r1w.sv]=test-ram [alc_ram_1r1w_macro.sv]=test-ram
   [alc_ram_1rw.sv]=test-ram [alc_ram_1rw_macro.sv]=test-ram
   [alc_pkg.sv]=test-top [alc_rst_sync.sv]=test-top [alc_slice.sv]=test-top
-  [alc_top.sv]=test-top [alc_shared.sv]=test-top [alc_skid.sv]=test-top
+  [alc_top.sv]=test-top [alc_shared.sv]=test-top [alc_shared_disp.sv]=test-top
+  [alc_skid.sv]=test-top
 )
 
 # ----------------------------------------------------------------------------

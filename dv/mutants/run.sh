@@ -7,7 +7,9 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-out=$root/build/mutants
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
+out=$build/mutants
 jobs=2
 every=0
 timeout_s=${MUTANT_TIMEOUT:-1200}
@@ -36,7 +38,7 @@ shift $((OPTIND - 1))
 # copies also reuse what make test compiled in the work tree.
 if command -v ccache > /dev/null 2>&1; then
   export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
   export CCACHE_BASEDIR=$root
   export CCACHE_NOHASHDIR=true
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -130,7 +132,7 @@ throttle() {
 # baseline instead. A pass of make test in the work tree stands for the
 # unchanged copy when no source has changed since.
 test_pass() {
-  local rc=$root/build/test/$1.rc
+  local rc=$build/test/$1.rc
   [[ -e $rc && $(cat "$rc") == 0 ]] &&
     [[ -z $(find "$root/rtl" "$root/dv" "$root/Makefile" -type f -newer "$rc" \
       -not -path '*/__pycache__/*' -print -quit) ]]

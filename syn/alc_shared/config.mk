@@ -16,7 +16,7 @@ export DESIGN_NICKNAME = $(or $(ALC_SHARED_NICKNAME),alc_shared)
 
 # Only the shared units are read, so the slice RTL stays out of this build.
 ALC_SHARED_ONLY = alc_pkg alc_rst_sync alc_fifo alc_skid alc_rr_arb alc_ram_1rw alc_ram_1r1w \
-                  alc_gcd alc_rem alc_csr% alc_jobq% alc_dma% alc_shared alc_ram_1rw_macro \
+                  alc_gcd alc_rem alc_csr% alc_jobq% alc_dma% alc_shared% alc_ram_1rw_macro \
                   alc_ram_1r1w_macro
 
 export VERILOG_FILES      := $(filter $(patsubst %,$(ALC_HOME)/rtl/%.sv,$(ALC_SHARED_ONLY)), \

@@ -119,7 +119,7 @@ repair_design, with no wires and an ideal clock.
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
-| mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them, and the new row 79 of alc_shared_disp was run and killed | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 64 of 64 pass on the RTL before the port registers, not run since | | `make gl-top` |
