@@ -23,7 +23,10 @@ make written data visible only with its write response. A bound
 monitor (tb_core_mon) compares every extrinsic and decision RAM write of
 every core with the model, so a mismatch is reported at the half-iteration
 where it appears. The same monitor reports every job that a core takes at
-dispatch and every abort that reaches a core half.
+dispatch, the cycles in which its half becomes READY and DECODING, and every
+abort that reaches a core half. A second bound monitor (tb_slice_mon) passes
+the dispatch and status ports of every alc_slice to a test that asks for
+them.
 
 Unit testbenches exercise one block at a time with the model or a reference
 of their own:
@@ -112,7 +115,7 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_valid_pairs, spec_record_stop,
                    spec_out_layout, spec_wdog_waits,
                    spec_abort_race, spec_cring_backlog,
-                   spec_backlog_cut
+                   spec_backlog_cut, spec_dispatch_race
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -346,6 +349,9 @@ in dispatch order per core, no TIMEOUT
 Dispatch to an idle core first, lowest    spec_idle_first
 index among equals, jobs released
 together from DISPATCH_HOLD
+Jobs sent to a busy core while another    spec_dispatch_race
+core has just become idle, counted at
+the slice ports, with their extra wait
 Reset and ring abort while records wait   spec_backlog_cut
 for a full completion ring and LLR
 beats arrive
@@ -699,6 +705,39 @@ them, with the seed and cycle limit of the list and on seeds 1 to 3. On a
 copy of spec_idle_first that expected the second released job on core 0,
 and on a copy of spec_cring_backlog with WDOG_LIMIT at 200 cycles, each
 test failed, the second with TIMEOUT records.
+
+spec_dispatch_race measures how often a job goes to a busy core while
+another core has just become idle (section 16.29). The monitor tb_slice_mon,
+bound to every alc_slice, passes disp_valid_i, disp_ready_o, idle_o, busy_o
+and the tag of disp_ctx_i to the test in every cycle. A dispatch counts as a
+race when its core has busy_o set and another core has idle_o set in the
+same cycle or one of the two before, without a job of its own since. The
+core monitor gives the cycles in which the half of each job becomes READY
+and DECODING. The extra wait of a raced job is its time in READY less the
+least time of a job sent to an idle core, which was one cycle in every run.
+
+The test first runs 96 jobs in six batches on the two-core build, drawn as
+in the random test and placed on random rings, with a gap of up to 6,000
+cycles after three submissions in four. A release sweep with fixed memory
+and register timing follows. A job of eight iterations at N = 1,024 keeps
+core 0 busy, a short job (N = 48, one iteration) runs on core 1, and a
+second short job waits under DISPATCH_HOLD. The hold is cleared at offsets
+stepped one cycle at a time from late to early across the cycle in which
+core 1 becomes idle, until the second job finds no idle core. The test fails
+on a scoreboard error, on a dispatch seen at a slice that no core took or
+that ended without a record, and when it sees no dispatch or no job sent to
+an idle core. It prints its counts on PERF lines and does not fail on them.
+
+With the seed of the list in make test-top and on seeds 6, 1022, 1084 and
+1001 to 1012, each run alone with the arguments of the list, the random
+traffic met no race in 96 dispatches per run, 1,536 in all (46 of the 96
+went to a busy core with the seed of the list). In every release sweep
+exactly two trials raced: a job that reached the slices in the cycle core 1
+became idle or one cycle later went to the busy core 0, and one that came
+two or more cycles later went to core 1. With the seed of the list the two
+raced jobs waited 10,044 and 16,985 cycles longer than on an idle core, the
+second behind a decode of 17,837 cycles, and 16,985 cycles was the longest
+wait of the 16 seeds.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random
@@ -2924,3 +2963,41 @@ locally instead of taking the package types of alc_pkg. Changing them
 changes the sources of the saved alc_siso block, which would then have to be
 laid out again, so they are changed when alc_siso is laid out again for
 another reason.
+
+16.29 Dispatch race after a core frees
+--------------------------------------
+
+alc_jobq picks a core from copies of idle_o and disp_ready_o that are two
+cycles old (doc/units.rst section 4). For two cycles after the last half of
+a core becomes free, that core still looks busy, so a job picked then goes
+to the free half of a busy core of lower index under the rule of idle cores
+first and the lowest index among equals (doc/interface.rst section 5.3). It
+waits there for the decode of the job ahead while the other core stays idle.
+The pick is not changed.
+
+The wait is longest when the job ahead has just been dispatched. The load
+port of alc_core holds one job from its handshake until load_done_i
+(doc/units.rst section 5.1), so the raced job loads during the decode of the
+job ahead and then waits one whole decode, plus the amount by which the load
+of the job ahead is longer than its own. At N = 2,048 and 16 iterations the
+decode runs 2I = 32 half-iterations, and the first of each decoder adds the
+prologue of Lp couples (doc/decoder.rst sections 6.1 to 6.3). With W = 32,
+Lp = 64 and the bounds of doc/units.rst section 6, N + W + Lp + 24 = 2,168
+cycles for those two and N + W + 24 = 2,104 cycles for the other 30, one
+decode takes 2 x 2,168 + 30 x 2,104 = 67,456 cycles, or 126.6 µs at 533 MHz.
+In a CRC early-stop mode the CRC hold can add up to ceil(N/8) - W = 224
+cycles to each half-iteration (section 16.11), 74,624 cycles or 140.0 µs in
+all.
+
+spec_dispatch_race met no race in the 96 dispatches of random traffic of its
+run in `make test-top` on the two-core build, nor in 1,440 more on 15 other
+seeds run alone (section 3), so no throughput was lost at the measured rate.
+Because a race idles one core for at most one decode, a rate r of raced
+dispatches costs at most r / (1 + r) of the throughput. No race in 1,536
+dispatches bounds r below 3 in 1,536 (0.2 %) at 95 % confidence, and the
+loss with it. A race needs an idle core, so it lengthens the wait of single
+jobs below full load and does not lower the peak throughput. The release
+sweep of the same test shows the window. A job that reaches the slices in
+the cycle a core becomes idle, or one cycle later, goes to the busy core,
+and with the seed of the list one such job waited 16,985 cycles behind a
+decode of 17,837 cycles at N = 1,024.

@@ -22,14 +22,22 @@ module tb_core_mon
   input logic         [ALC_TAG_W-1:0]                   tag_i
 );
 
-  int         core_id;
-  logic [1:0] abort_q;
+  int                                      core_id;
+  logic [1:0]                              abort_q;
+  logic [1:0][$bits(alc_half_state_e)-1:0] state_q;
+  int unsigned                             taken_tag;
+  int unsigned                             half_tag  [2];
 
   initial core_id = tb_pkg::register_core($sformatf("%m"));
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) abort_q <= '0;
-    else abort_q <= abort_i;
+    if (!rst_ni) begin
+      abort_q <= '0;
+      state_q <= {ALC_HALF_FREE, ALC_HALF_FREE};
+    end else begin
+      abort_q <= abort_i;
+      state_q <= half_state_i;
+    end
   end
 
   always @(posedge clk_i) begin
@@ -37,6 +45,23 @@ module tb_core_mon
       if (disp_valid_i && disp_ready_i) begin
         tb_pkg::sb.core_start(core_id, disp_ctx_i.tag);
       end
+
+      // Load end and decode start of each half. A half leaves FREE after
+      // the take, so it belongs to the job taken last, and a half that goes
+      // from LOADING straight to DECODING counts as ready in that cycle.
+      for (int half = 0; half < 2; half++) begin
+        alc_half_state_e state;
+        alc_half_state_e last;
+        state = alc_half_state_e'(half_state_i[half]);
+        last  = alc_half_state_e'(state_q[half]);
+        if (last == ALC_HALF_FREE && state != ALC_HALF_FREE) half_tag[half] = taken_tag;
+        if (state != last && state == ALC_HALF_READY) tb_pkg::sb.half_ready(half_tag[half]);
+        if (state != last && state == ALC_HALF_DECODING) begin
+          if (last != ALC_HALF_READY) tb_pkg::sb.half_ready(half_tag[half]);
+          tb_pkg::sb.half_decoding(half_tag[half]);
+        end
+      end
+      if (disp_valid_i && disp_ready_i) taken_tag = disp_ctx_i.tag;
 
       // abort edges, with the state of both halves
       for (int half = 0; half < 2; half++) begin

@@ -45,6 +45,14 @@ package tb_pkg;
     return core_names.size() - 1;
   endfunction
 
+  // bound slice monitors, numbered as they start
+  string       slice_names[$];
+
+  function automatic int register_slice(string name);
+    slice_names.push_back(name);
+    return slice_names.size() - 1;
+  endfunction
+
   `include "tb_axi_mem.svh"
   `include "tb_axil_drv.svh"
   `include "tb_profile.svh"
@@ -57,6 +65,7 @@ package tb_pkg;
   `include "tb_tests_spec_jobs.svh"
   `include "tb_tests_spec_regs.svh"
   `include "tb_tests_spec_flow.svh"
+  `include "tb_tests_spec_race.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;

@@ -78,6 +78,17 @@ class tb_scoreboard;
     job.start_cycle = now_cycle;
   endfunction
 
+  // load end and decode start of a job's half
+  function void half_ready(int unsigned tag);
+    if (!mon_enable || !jobs.exists(tag)) return;
+    jobs[tag].ready_cycle = now_cycle;
+  endfunction
+
+  function void half_decoding(int unsigned tag);
+    if (!mon_enable || !jobs.exists(tag)) return;
+    jobs[tag].decode_cycle = now_cycle;
+  endfunction
+
   // Counts the aborts of a decoding half while its successor waits in the
   // other half, and those in which the successor itself is not aborted.
   function void core_abort(int core, alc_half_state_e state, alc_half_state_e other_state,

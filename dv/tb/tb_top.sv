@@ -133,6 +133,16 @@ module tb_top
     .tag_i       (mon_tag_o)
   );
 
+  bind alc_slice tb_slice_mon u_tb_slice_mon (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .disp_valid_i(disp_valid_i),
+    .disp_ready_i(disp_ready_o),
+    .disp_ctx_i  (disp_ctx_i),
+    .idle_i      (idle_o),
+    .busy_i      (busy_o)
+  );
+
   // The slot table is read only to check the count formed at the ports.
   bind alc_dma tb_read_hold_mon #(
     .NUM_CLIENTS (NUM_CLIENTS),
@@ -207,7 +217,7 @@ module tb_top
   tb_axil_drv axil_drv;
   tb_axi_mem  mem;
   tb_env      env;
-  tb_tests_spec_flow tests;
+  tb_tests_spec_race tests;
   string      test_name;
 
   // counts, PASS or FAIL line and exit status
