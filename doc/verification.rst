@@ -977,9 +977,20 @@ The run was shortened in the ways below. None of them drops a check.
   time or repeats its runs. The test builds carry the coverage counters and
   every top-level run of make test leaves its data file for the merge.
 * The mutant copies compile through ccache with the work tree as base
-  directory. A copy differs from the work tree in one RTL line, so nearly
-  every object file comes from the cache, whether make test or an earlier
-  copy compiled it.
+  directory. A copy differs from the work tree in one RTL line, so most
+  object files come from the cache, whether make test or an earlier copy
+  compiled it.
+* The 2 and 4-core testbenches compile every generated C++ file on its own
+  (Verilator --output-groups 0) instead of in four large groups. A mutant
+  copy changes only a few of the files (four of 243 in the 2-core build of
+  row 74), and the rest come from the cache. With the grouped build the
+  copy of row 74 spent 171 s compiling its 2-core testbench, against 183 s
+  for the unchanged tree.
+* make test-top builds the 2 and 4-core testbenches side by side before its
+  tests, one build for every 4 GB of available memory (TB_BUILD_JOBS).
+* tb_ctrl is compiled without C++ optimization (-O0 instead of -O2). Its
+  runs take seconds, and the build takes a quarter of the CPU time. Every
+  verdict and cycle count of make test-ctrl stayed the same.
 * make mutants runs the rows of the slowest targets (test-core and
   test-top) first. A target that passed in make test, with no
   file of rtl, dv or the Makefile changed since, takes that pass as its
@@ -990,10 +1001,17 @@ The run was shortened in the ways below. None of them drops a check.
   order of dv/tb/tests.list once every test has ended, so every failure is
   still reported.
 * make mutants runs the top-level tests of a row one at a time and starts
-  no test after the first failing one (TB_JOBS=1 TB_STOP=1). A row is
-  still killed only by a failure that a testbench reports, its cycle
-  watchdog included, and a known failure, a build error or a wall-clock
-  time-out is no kill.
+  no test after the first failing one (TB_JOBS=1 TB_STOP=1). With TB_STOP=1
+  no testbench of test-top is built ahead. Each is built when the first
+  test that needs it is reached, so a row killed by a 2-core test never
+  builds the 4-core testbench. test-core follows TB_STOP in the same way. It
+  starts no run after the first failure and builds tb_core with 2,048
+  couples only when its first run is reached.
+* A row is still killed only by a failure that a testbench reports, its
+  cycle watchdog included. A known failure, a build error or a wall-clock
+  time-out is no kill, and that holds for a testbench built after earlier
+  tests of the row have passed. A row killed by a 2-core test is counted as
+  killed although its 4-core testbench was never built.
 
 The unit testbenches of ctrl, dma, core and slice are still built twice,
 once by their own test target and once with coverage, because their
@@ -1142,7 +1160,7 @@ make mutants   after                                 3,279      187.1  8 to 19
 
 With four tests at once the top-level runs took 75 s instead of 274 s, for
 the same CPU time. From an empty build folder the two testbench builds,
-which still run one after the other, take most of the time of make
+which then still ran one after the other, took most of the time of make
 test-top.
 
 make mutants failed before the change, because rows 8, 59, 74 and 75
@@ -1158,6 +1176,90 @@ times comes from the load. The CPU time of make mutants did not fall. It
 was measured under a different load in each run, and before the change
 three of the rows that name test-top were stopped by the time limit, which
 also cut their CPU time.
+
+The ungrouped 2 and 4-core builds, the side by side builds of make
+test-top, the tb_ctrl build at -O0 and the builds made on demand under
+TB_STOP were measured in this work tree on the same 8-core machine, before
+and after the change. The machine was shared with the alc_slice layout
+(global route during the earlier runs, detailed route during the later
+ones) and with the builds and proofs of other work trees. Every run was
+started with nice 19 and with ccache set up as .ci/run sets it. make test
+ran from an empty build folder and compiler cache with TEST_JOBS=2, and the
+CPU time of each of its targets was taken from /usr/bin/time around the
+target's make. The load average was 8 to 10 during the earlier make test
+and 7 to 15 (median 13) during the later one. The targets whose builds did
+not change took up to 46 % more CPU time in the later run (test-top-full
+14 %), so the later figures are above those of an equal load. The verdict
+lines, cycle counts and performance figures of every target were the same
+in both runs.
+
+==================  =========  =========  ========  ========
+Target              CPU (min)  CPU (min)  Time (s)  Time (s)
+                    before     after      before    after
+==================  =========  =========  ========  ========
+make test                44.1       53.8       993     1,387
+make test-model           0.6        0.6        30        40
+make test-ram             0.9        0.9        40        63
+make test-siso            1.5        2.2        57       124
+make test-core            4.9        5.6       236       379
+make test-dma             2.0        2.5        75       148
+make test-ctrl            5.0        1.5       272        77
+make test-slice           2.4        2.9        92       133
+make test-top            14.3       23.4       589       798
+make test-top-full        9.9       11.4       431       797
+make perf-top             2.6        3.0       102       150
+==================  =========  =========  ========  ========
+
+Built from an empty cache in a scratch copy, each beside one other build of
+this work tree, the 2-core testbench took 292 CPU-seconds grouped and 460
+ungrouped, and the 4-core testbench 311 and 494. The ungrouped builds thus
+add about 350 CPU-seconds to make test. The 2-core testbench of row 74,
+built ungrouped after the unchanged tree had filled the cache, took 42
+CPU-seconds. make test-top did not get faster. At a load of about 13 on 8
+cores, building its two testbenches side by side did not make up for the
+extra CPU time of the ungrouped builds. tb_ctrl took 298 CPU-seconds for make
+test-ctrl at -O2, 171 at -O1 and 73 at -O0, with the same verdicts and
+cycle counts.
+
+Eleven rows of make mutants were run before and after the change with
+dv/mutants/run.sh and their ids, right after a passing make test, so only
+test-mutkill ran on an unchanged copy first. The earlier run had two rows
+at once (-j 2, load 7 to 13), the later one one row at a time (-j 1, load
+10 to 13), because the layout had reached detailed route. The CPU time of
+a row is that of the make in its copy, and its time is the one run.sh
+reported. Every row was killed in both runs. Rows 74 and 78 were killed
+by the same test in both, and the earlier run did not record the test that
+killed row 52.
+
+=====  ============  =========  =========  ========  ========  ==================
+Row    Target        CPU (s)    CPU (s)    Time (s)  Time (s)  Killed by
+                     before     after      before    after
+=====  ============  =========  =========  ========  ========  ==================
+1      test-siso            19         21        18        20
+2      test-ctrl            26         23        26        22
+5      test-slice           35         46        33        43
+13     test-mutkill         18         19        14        17
+24     test-core           262        133       221       111  tb_core small
+                                                               seed 1
+27     test-dma             30         37        31        34
+48     test-ctrl           271         78       304        60
+52     test-top            513         62       382        44  smoke
+54     test-ram             34         36        25        27
+74     test-top            557         54       442        43  abort
+78     test-top            481         53       399        38  smoke
+all    run.sh            2,385        695     1,165       544
+=====  ============  =========  =========  ========  ========  ==================
+
+The eleven rows took 39.8 CPU-minutes before and 11.6 after. A row of
+test-top now builds and runs the 2-core testbench alone. Row 24 stopped at
+its first failing run and did not build tb_core with 2,048 couples. Row 48
+changes a header of the generated C++, so its copy compiles tb_ctrl again,
+now at -O0. Scaled by target to the 67 rows that make mutants runs, with
+the mean of the sampled rows of each target, the table would take about
+160 CPU-minutes before and 62 after. This is an estimate only. Two rows
+stand for test-ctrl and one for test-core, and a row of test-top or
+test-core that survives its first tests also builds the 4-core or
+2,048-couple testbench.
 
 8. Mutants
 ==========
@@ -2770,24 +2872,29 @@ the alc_siso block.
 16.16 CI time
 -------------
 
-A `.ci/run` in a fresh clone on 8 cores, beside the alc_slice layout in
-detailed route (four threads, up to 18 GB) and other builds, took 117 s for
-lint, 2,513 s for test, 173 s for elab, 910 s for formal and 317 s for
-coverage. formal failed there, because the core_ctrl proof passed its 400 s
-limit at that load, and make mutants stopped when the disk of the machine
-filled. Run again in the same clone beside the layout, make formal passed in
-378 s (16.4 CPU-minutes) and make mutants killed the six rows it reached
-(24, 30, 38, 39, 57 and 58) before it was stopped to leave the machine to
-the layout. The rows of the changed files, 48, 49, 74 and 75, were then run
-alone and killed (299 s, 16.5 CPU-minutes, four at once). make test-top from
-an empty build folder took 676 s before its tests ran in slots and 587 s
-after (section 7), most of it building the two and four-core testbenches one
-after the other, and each mutant row of test-top spends most of its time on
-the same two builds. make mutants alone took 170 and 187 CPU-minutes in two
-runs beside other builds, so the aim of 200 CPU-minutes for the whole run is
-likely missed, and the 1,800 s aim on 8 cores is not shown to be met.
-Building the two testbenches side by side, and building for a mutant row
-only the testbench that its tests need, are the savings left.
+No full .ci/run has been timed since the mutant builds were cut (section
+7), so neither the 1,800 s nor the 200 CPU-minute aim is shown to be met.
+The last .ci/run in a fresh clone, on 8 cores beside the alc_slice layout
+in detailed route and other builds, took 117 s for lint, 2,513 s for test,
+173 s for elab, 910 s for formal and 317 s for coverage. formal failed
+there, because the core_ctrl proof passed its 400 s limit at that load, and
+make mutants stopped when the disk of the machine filled. make formal then
+passed in 378 s (16.4 CPU-minutes) beside the layout.
+
+After the change, in a work tree on 8 cores beside the alc_slice layout and
+the builds of other work trees, make test took 53.8 CPU-minutes and 1,387 s
+from an empty build folder and compiler cache (TEST_JOBS=2, load about 13),
+against 44.1 CPU-minutes and 993 s before the change at a load of about 9.
+make lint took 1.1 CPU-minutes (76 s) and make coverage 9.4 (381 s), one
+job at a time at a load of about 10, with the coverage figures of the
+README unchanged. Eleven rows of make mutants took 11.6 CPU-minutes against
+39.8 before the change. Scaled to the whole table, make mutants is
+estimated at about 62 CPU-minutes against about 160 before. make elab was
+not run, because the 16-core elaboration needs more memory than the layout
+in detailed route left, and make formal was not run again. The ungrouped 2
+and 4-core builds add about 350 CPU-seconds to make test, and at this load
+the two builds side by side did not shorten make test-top (798 s against
+589 s before).
 
 16.17 Layout memory
 -------------------

@@ -22,7 +22,9 @@ CORE_TB  := dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv
 .PHONY: build-core test-core
 
 # Builds the model library, tb_perm and tb_core with 512 and 2048 couples,
-# for test-core and make regress.
+# for test-core and make regress. CORE_SIZES picks the tb_core builds.
+CORE_SIZES ?= 512 2048
+
 build-core:
 	@set -e; out=$(CORE_OUT); mkdir -p $$out/model; \
 	for c in alc_model alc_decode alc_dpi; do \
@@ -34,16 +36,20 @@ build-core:
 	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \
 	  rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_perm.sv dv/core/tb_perm.sv \
 	  > $$out/perm.build.log 2>&1 || { tail -n 30 $$out/perm.build.log; exit 1; }; \
-	for m in 512 2048; do \
+	for m in $(CORE_SIZES); do \
 	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
 	    $(CORE_RTL) $(CORE_TB) $$lib \
 	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
 	done
 
+# With TB_STOP=1, as in the mutant runs, no run is started after the first
+# failure, and tb_core with 2048 couples is built only when its first run is
+# reached.
+test-core: CORE_SIZES = $(if $(filter 1,$(TB_STOP)),512,512 2048)
 test-core: build-core
 	@set -e; out=$(CORE_OUT); \
-	fail=0; \
+	fail=0; made="$(CORE_SIZES)"; \
 	for run in "perm/tb_perm +seed=1" "perm/tb_perm +seed=2" \
 	           "c512/tb_core +test=small +seed=1" "c512/tb_core +test=small +seed=2" \
 	           "c512/tb_core +test=reset +seed=4" \
@@ -52,12 +58,19 @@ test-core: build-core
 	           "c512/tb_core +test=abort_window_crc +seed=12" \
 	           "c2048/tb_core +test=large +seed=3" "c2048/tb_core +test=crc +seed=9" \
 	           "c2048/tb_core +test=cycles +seed=7"; do \
+	  case $$run in c2048/*) \
+	    case " $$made " in *" 2048 "*) ;; *) \
+	      $(MAKE) --no-print-directory -s build-core CORE_SIZES=2048 || { fail=1; break; }; \
+	      made="$$made 2048" ;; esac ;; esac; \
 	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
 	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
 	    grep -E '^(PASS|dvb752_rate13: half-iteration|budget|cycles|aborts|windows|[0-9]+ jobs passed)' $$log; \
 	  else \
 	    tail -n 20 $$log; echo "FAIL $$run"; fail=1; \
 	  fi; \
+	  if [ $$fail -eq 1 ] && [ "$(TB_STOP)" = 1 ]; then break; fi; \
 	done; \
-	$(call seed_cases,core,$$out,$(CORE_SEED_CASES),build test seed,$$out/$$build/tb_core +test=$$test +seed=$$seed); \
+	if [ $$fail -eq 0 ] || [ "$(TB_STOP)" != 1 ]; then \
+	  $(call seed_cases,core,$$out,$(CORE_SEED_CASES),build test seed,$$out/$$build/tb_core +test=$$test +seed=$$seed); \
+	fi; \
 	exit $$fail

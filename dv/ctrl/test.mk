@@ -21,11 +21,13 @@ CTRL_TB    = dv/tb/tb_stream_pkg.sv dv/tb/tb_axil_if.sv dv/ctrl/tb_ctrl_axil_pkg
 
 .PHONY: build-ctrl test-ctrl
 
-# Builds tb_ctrl, for test-ctrl and make regress.
+# Builds tb_ctrl, for test-ctrl and make regress. The runs take seconds, so
+# the C++ is compiled without optimization, which cuts the build from about
+# 300 to 70 CPU-seconds.
 build-ctrl:
 	@mkdir -p $(CTRL_OUT)
 	@$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  -CFLAGS -O2 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(CTRL_OUT)/obj \
+	  -CFLAGS -O0 --top-module tb_ctrl -Irtl -Idv/ctrl --Mdir $(CTRL_OUT)/obj \
 	  -o ../Vtb_ctrl $(CTRL_RTL) $(CTRL_TB) >$(CTRL_OUT)/build.log 2>&1 || \
 	  { tail -n 40 $(CTRL_OUT)/build.log; echo "FAIL test-ctrl: build"; exit 1; }
 

@@ -78,8 +78,10 @@ fi
 # target, the cycle watchdog included, kills the mutant. A wall-clock
 # time-out is no kill either, including one raised by a timeout command
 # inside the area recipe, which a shim ahead on PATH records. The top-level
-# tests run one at a time and stop at the first failure, because the rows
-# already run side by side and one failing test is enough to kill.
+# and alc_core tests run one at a time and stop at the first failure, because
+# the rows already run side by side and one failing test is enough to kill.
+# Their testbenches are then built only when the first test that needs one is
+# reached, so a row killed by a 2-core test never builds the 4-core testbench.
 run_target() {
   local dir=$1 target=$2 log=$3 rc=0
   mkdir -p "$dir/shim"

@@ -28,6 +28,13 @@ TB_VFLAGS   := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 TB_COV_line := --coverage-line --coverage-user
 TB_COV_user := --coverage-user
 
+# The 2 and 4-core builds compile every generated file on its own instead of
+# in a few large groups. That costs about 350 CPU-seconds more in make test,
+# but a mutant copy changes only a few of the files and takes the rest from
+# ccache.
+TB_GROUPS_c2 := --output-groups 0
+TB_GROUPS_c4 := --output-groups 0
+
 # build name, cores, couples, coverage
 TB_BUILDS   := c2:2:1024:line c4:4:512:line c16:16:2048:user
 
@@ -35,6 +42,7 @@ define TB_BUILD_RULE
 $(TB_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_top: $(TB_DEPS)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(TB_VFLAGS) $(TB_COV_$(word 4,$(subst :, ,$(1)))) \
+	  $(TB_GROUPS_$(word 1,$(subst :, ,$(1)))) \
 	  -GNUM_CORES=$(word 2,$(subst :, ,$(1))) -GMAX_COUPLES=$(word 3,$(subst :, ,$(1))) \
 	  $(TB_RTL) $(TB_SV) $(TB_C) \
 	  --Mdir $$(@D) -o Vtb_top > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
@@ -53,15 +61,20 @@ $(RNG_DIR)/rng_check: dv/tb/rng_check.sv dv/tb/test.mk
 # Runs the tests of one target from the list, TB_JOBS at once, and prints
 # their verdicts in list order. Any failure fails the target, except a test
 # listed as top/NAME in the known failures. With TB_STOP=1 no test is
-# started after the first failure, which the mutant runs use.
+# started after the first failure, which the mutant runs use. A testbench is
+# made when the first of its tests is reached, so a run that stops early
+# does not build the testbenches of tests it never starts.
 TB_JOBS     ?= $(or $(TEST_JOBS),1)
 TB_STOP     ?= 0
 
 define TB_RUN
-	@runs=""; running=0; fail=0; \
+	@runs=""; made=""; running=0; fail=0; \
 	while read -r name build seed cycles target; do \
 	  case "$$name" in ''|\#*) continue;; esac; \
 	  [ "$$target" = "$(1)" ] || continue; \
+	  case " $$made " in *" $$build "*) ;; *) \
+	    $(MAKE) --no-print-directory -s $(TB_DIR)/$$build/Vtb_top || { fail=1; break; }; \
+	    made="$$made $$build" ;; esac; \
 	  runs="$$runs $$build/$$name"; \
 	  ( log=$(TB_DIR)/$$build/$$name.log; rm -f $(TB_DIR)/$$build/$$name.dat; \
 	    $(TB_DIR)/$$build/Vtb_top +TEST=$$name +MAX_CYCLES=$$cycles +verilator+seed+$$seed \
@@ -90,9 +103,18 @@ endef
 # read hold summary of tb_read_hold_mon
 TB_PLUSARGS ?=
 
+# The 2 and 4-core testbenches are built side by side, one build for every
+# 4 GB of available memory. With TB_STOP=1 neither is built ahead, and a
+# mutant row killed by a 2-core test never builds the 4-core testbench.
+TB_TOP_BUILDS := $(TB_DIR)/c2/Vtb_top $(TB_DIR)/c4/Vtb_top
+TB_BUILD_JOBS ?= $(shell awk '/^MemAvailable:/ { n = int($$2 / 4194304); print (n < 1 ? 1 : n) }' \
+                   /proc/meminfo)
+
 # The stream check is reported first but fails the target only at the end,
 # so that every test still runs.
-test-top: $(RNG_DIR)/rng_check $(TB_DIR)/c2/Vtb_top $(TB_DIR)/c4/Vtb_top
+test-top: $(RNG_DIR)/rng_check
+	@$(if $(filter 1,$(TB_STOP)),:,$(MAKE) --no-print-directory -Otarget -j$(TB_BUILD_JOBS) \
+	  $(TB_TOP_BUILDS))
 	@$(RNG_DIR)/rng_check +verilator+seed+1 > $(RNG_LOG) 2>&1; \
 	  if grep -q "^PASS: rng_check" $(RNG_LOG); then echo "PASS: top rng_check"; \
 	  else echo "FAIL: top rng_check (see $(RNG_LOG))"; grep -m 8 "ERROR\|FAIL\|Error" $(RNG_LOG); fi

@@ -123,7 +123,7 @@ repair_design, with no wires and an ideal clock.
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 64 of 64 pass on the RTL before the port registers, not run since | | `make gl-top` |
-| CI run, fresh clone, 8 cores | not measured on a quiet machine since the top-level tests ran in slots (doc/verification.rst 16.16) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | not timed since the mutant builds were cut. Beside a layout run, make test took 53.8 CPU-minutes, and make mutants is estimated from 11 rows at about 62 CPU-minutes (doc/verification.rst 16.16) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -150,7 +150,7 @@ run.
 - Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.13).
 - Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.14).
 - Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.15).
-- CI time: the wall and CPU time of `.ci/run` on a quiet machine have not been measured since the top-level tests ran in slots, and make mutants alone took 170 to 187 CPU-minutes beside other builds (16.16).
+- CI time: `.ci/run` has not been timed since the mutant builds were cut, so the 1,800 s and 200 CPU-minute aims are not shown to be met. Beside a layout run, make test took 53.8 CPU-minutes and 11 rows of make mutants 11.6 CPU-minutes, 39.8 before (16.16).
 - Layout memory: the detailed route of alc_slice needs about 23 GB, so each layout level makes a 16 GB swap file (16.17).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.18).
 - Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.19).
