@@ -374,7 +374,9 @@ class tb_tests_spec_flow extends tb_tests_spec_regs;
     env.wait_cycles(2000);
     env.axil.write(ALC_REG_CTRL, 32'h0);
     foreach (waiting[j]) expect_core(waiting[j], 2 * j + 1, "idle cores beside busy ones");
-    report_release(waiting[0], waiting[1], "idle cores beside busy ones");
+
+    // A two-core build has one odd core, so one job waits there.
+    if (waiting.size() > 1) report_release(waiting[0], waiting[1], "idle cores beside busy ones");
 
     // then the lowest index with a free half, twice
     for (int c = 0; c < 2; c++) begin
