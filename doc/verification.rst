@@ -2639,12 +2639,32 @@ the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
 The gate-level tests run on the flat netlist of make pnr-synth, in which
 syn/gl/gl_cells.py writes every standard cell in place from its Liberty
 function, with the testbench and scoreboard of make test-top unchanged.
-The smoke job has 752 couples, which the 512-couple netlist rejects as the C
-model expects, so on the netlist the smoke test checks only the rejection.
-make gl-reset starts the same netlist from X in Icarus and checks that
-every control output is known once reset has been released. On the
-netlist with the registered block ports (222,490 cells) the control outputs
-were known from cycle 4 to the end of the run at cycle 216.
+The netlist has two cores, so the tests that make test-top runs on the
+four-core build run at two cores here. The smoke job has 752 couples, which
+the 512-couple netlist rejects as the C model expects, so on the netlist
+the smoke test checks only the rejection. make gl-reset starts the same
+netlist from X in Icarus, holds reset for 16 cycles and checks every
+control output from cycle 4 to the end of the run at cycle 216.
+
+The results on the netlist of the present RTL, with the registered block
+ports, are given below. Each target ran on its own beside a layout run in
+detailed route on the same 8-core machine, so the times are above those of
+an idle machine.
+
+==============================  ===========================================  ==============
+Figure                          Result                                       Measured by
+==============================  ===========================================  ==============
+netlist cells and macros        222,402 cells (89,902 and 89,367 in the      make pnr-synth
+                                slices, 43,133 in alc_shared), 83 macros
+control outputs from X          known in every cycle checked, 4 to 216       make gl-reset
+top-level tests                 67 of 68 pass, 955,861 extrinsic writes      make gl-top
+                                checked, spec_idle_first fails
+                                (section 16.30)
+synthesis time, peak memory     881 s, 0.9 GB                                make pnr-synth
+reset run time, peak memory     105 s, 2.5 GB                                make gl-reset
+build and run time, peak        400 s to build, 3,671 s to run the 68        make gl-top
+memory                          tests, 1.9 GB
+==============================  ===========================================  ==============
 
 16. Known issues
 ================
@@ -2738,14 +2758,14 @@ build from 1,406,424 to 1,599,288 cells (`make synth`).
 of the netlist but neither its timing nor its handling of unknown values.
 Unknown values are checked only from X through reset, by `make gl-reset`.
 
-16.7 Longer proofs and gate-level tests not run again
------------------------------------------------------
+16.7 Longer proofs not run again
+--------------------------------
 
 The port registers changed alc_jobq (its in-flight bound grew from two to
 six jobs per core) and added alc_shared and alc_skid. `make formal` and the
 tests of `make test` were run on the present RTL, but the longer proofs of
-`make formal-deep` and the gate-level tests of `make gl-top` were not, so
-their figures in the README belong to the earlier RTL.
+`make formal-deep` were not, so their figures in the README belong to the
+earlier RTL.
 
 16.8 DMA proofs at reduced limits
 ---------------------------------
@@ -3024,3 +3044,20 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
+
+16.30 Four-core test on the two-core netlist
+--------------------------------------------
+
+`make gl-top` runs every top-level test of the two and four-core builds on
+the two-core netlist, and spec_idle_first is written for four cores. Its
+third step puts short jobs on the odd cores, releases one waiting job for
+each of them and then reports the cycles between the first two releases.
+With two cores only core 1 is odd, so one job waits and the report reads a
+second job that does not exist. On the netlist the test stopped at cycle
+37,604 on a null handle at line 278 of dv/tb/tb_tests_spec_flow.svh, just
+after the waiting job reached core 1 as expected. No assertion or
+scoreboard check had failed, and the 9 dispatches checked up to then went
+to the expected cores. The last step, two jobs sent to the lowest index
+with a free half, did not run on the netlist. make test-top runs the test
+on the four-core build. Until the test checks the core count, `make gl-top`
+fails on it.

@@ -108,7 +108,7 @@ repair_design, with no wires and an ideal clock.
 | AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock | 1.0 | `make test-dma` |
 | cells and macros, 16-core 2,048-couple build | 1,599,288 cells (90,686 per slice, 148,312 in alc_shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner | +137.7 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 31 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
-| cells and macros, two-core 512-couple layout build | 222,490 cells (89,658 per slice, 43,173 in alc_shared), 83 macros | | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 222,402 cells (89,634 per slice, 43,133 in alc_shared), 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6% | at most 60,000 cells | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
@@ -121,8 +121,8 @@ repair_design, with no wires and an ideal clock.
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
 | mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them, and the new row 79 of alc_shared_disp was run and killed | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
-| gate-level reset from X, two-core netlist, Icarus | every control output known from cycle 4 after reset | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 64 of 64 pass on the RTL before the port registers, not run since | | `make gl-top` |
+| gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
+| gate-level top-level tests, two-core netlist, Verilator | 67 of 68 pass, 955,861 extrinsic writes checked. spec_idle_first, a four-core test, stops in the testbench at two cores (doc/verification.rst 16.30) | | `make gl-top` |
 | CI run, fresh clone, 8 cores | not measured on a quiet machine since the top-level tests ran in slots (doc/verification.rst 16.16) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
@@ -141,7 +141,7 @@ run.
 - Port change not reviewed: the registered block ports have not had the design review that later work changing the architecture gets (16.4).
 - Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.5).
 - Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state simulation (16.6).
-- Longer proofs and gate-level tests not run again: `make formal-deep` and `make gl-top` were last run on the RTL before the port registers (16.7).
+- Longer proofs not run again: `make formal-deep` was last run on the RTL before the port registers (16.7).
 - DMA proofs at reduced limits: the alc_dma proofs run at two clients and reduced limits (16.8).
 - Job-queue proofs partial: exactly-once completion is proved unbounded at one core, and ring priority at two rings (16.9).
 - Read clients holding data back: eight or more clients holding data back at once can stop the others, and the 16-core runs reach at most five (16.10).
@@ -164,3 +164,4 @@ run.
 - Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.27).
 - Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and alc_siso_bound define their window, offset and head widths locally (16.28).
 - Dispatch race after a core frees: a job picked in the two cycles after a core becomes idle can go to a busy core and wait there for a whole decode of the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and random traffic met no such race in 1,536 dispatches (16.29).
+- Four-core test on the two-core netlist: spec_idle_first stops in the testbench under `make gl-top`, which runs it at two cores, so the target fails (16.30).
