@@ -122,7 +122,7 @@ repair_design, with no wires and an ideal clock.
 | mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them, and the new row 79 of alc_shared_disp was run and killed | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 67 of 68 pass, 955,861 extrinsic writes checked. spec_idle_first, a four-core test, stops in the testbench at two cores (doc/verification.rst 16.30) | | `make gl-top` |
+| gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
 | CI run, fresh clone, 8 cores | not timed since the mutant builds were cut. Beside a layout run, make test took 53.8 CPU-minutes, and make mutants is estimated from 11 rows at about 62 CPU-minutes (doc/verification.rst 16.16) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
@@ -164,4 +164,3 @@ run.
 - Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.27).
 - Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and alc_siso_bound define their window, offset and head widths locally (16.28).
 - Dispatch race after a core frees: a job picked in the two cycles after a core becomes idle can go to a busy core and wait there for a whole decode of the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and random traffic met no such race in 1,536 dispatches (16.29).
-- Four-core test on the two-core netlist: spec_idle_first stops in the testbench under `make gl-top`, which runs it at two cores, so the target fails (16.30).
