@@ -79,8 +79,9 @@ slack at WC or BC, or more than 60,000 cells at a level.
 
 Each level target makes a 16 GB swap file before its flow and removes it
 afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
-alc_slice peaked at 23.1 GB with four threads. A swap file that cannot be
-made stops the level.
+alc_slice peaked at 23.1 GB with four threads before its ports were
+registered, and at 21.8 GB with six threads on the present RTL. A swap file
+that cannot be made stops the level.
 
 3. Block ports
 ==============

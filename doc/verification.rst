@@ -2785,33 +2785,35 @@ them corrupts data or hangs the block in the tests run.
 
 The alc_siso block passes every check of `make pnr-siso` (0 unrouted nets, 0
 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and
-+6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso. The alc_slice
-block was laid out twice before its ports were registered. The second of
-those runs routed every net with no router violation but missed at its
-ports: 856 registers fed from inputs failed setup at WC by up to 100.0 ps,
-behind disp_valid_i, which loaded about 200 job-context registers through a
-buffer tree, and 348 outputs failed hold at BC by up to 106.8 ps, launched
-at about 250 ps of tree latency against a far side taken to capture at 400
-ps. Every port of alc_slice and every slice-facing port of alc_shared now
-runs from a flop to a flop, and the port delays count from the latency of
-the port registers (doc/implementation.rst section 3), so that block no
-longer matches its sources. A run of `make pnr-slice` on the present RTL,
-with four threads beside other builds, was stopped in the second iteration
-of detailed route when the working time ran out, so it saved no block. Its
-global-route report (5_global_route.rpt of the flow, read outside the make
-targets) gave 58,547 cells without taps and end caps, close to the limit of
-60,000, and 24 macros. Every port path met: the worst output path by +511.6
-ps of setup at WC (rd_ready_o) and +127.2 ps of hold at BC (rec_o), the
-worst input path by +116.5 ps and +3.1 ps (rst_ni). Inside the slice, setup
-missed by 5.6 ps at WC (from a row register of an input RAM to the channel
-error count of alc_enc) and hold by 12.6 ps at BC at a macro input pin, with
-672 hold buffers placed, before detailed route and the repair that follows
-it. The steps up to global route took 122 minutes and detailed route had run
-about an hour, its first iteration ending with 14,602 violations. The
-alc_shared block (`make pnr-shared`) and the top (`make pnr-top`) have not
-been laid out. A top-level tree built earlier over two slices with the
-shared units as loose cells of the top had about 1.5 ns of skew between
-those units and the slices, which the alc_shared block takes out of the top
++6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso.
+
+The alc_slice block of the present RTL, with every port registered, was laid
+out by `make pnr-slice PNR_CORES=6` in 214 minutes. It routed every net with
+no router violation and has 58,547 cells and 24 macros, 1,453 cells below the
+limit of 60,000. Setup is met at both corners (+19.2 ps WC, +392.9 ps BC) and
+hold at WC (+56.6 ps), but hold misses by 1.6 ps at BC, so `make pnr-check`
+fails on this level. The failing path runs from the job context register
+dec_ctx_o[242] of alc_core_ctrl straight into code_i[19] of the alc_siso
+block, whose BC timing model asks 116.2 ps of hold at that pin. The hold
+repair of the flow after global route left the path without a buffer, and
+the wires of detailed route took the rest. Every port path of the slice met,
+the worst input by +64.9 ps of hold at WC (rst_ni) and the worst output by
++54.7 ps of hold at BC (wr_req_o). The block is saved in syn/blocks/alc_slice
+as the best result so far and matches its sources. This is the first run of
+the level on the present RTL that finished. An earlier one was stopped in
+detailed route when the working time ran out. The next attempt gives the
+hold repair of the slice a margin (HOLD_SLACK_MARGIN of the flow), which
+changes the slice config and so needs the level laid out again.
+
+Before the ports were registered, the alc_slice block was laid out twice.
+The second of those runs missed at its ports, with 856 registers behind
+disp_valid_i failing setup at WC by up to 100.0 ps and 348 outputs failing
+hold at BC by up to 106.8 ps, which the registered ports and the port delays
+of doc/implementation.rst section 3 remove. The alc_shared block (`make
+pnr-shared`) and the top (`make pnr-top`) have not been laid out. A
+top-level tree built earlier over two slices with the shared units as loose
+cells of the top had about 1.5 ns of skew between those units and the
+slices, which the alc_shared block takes out of the top
 (doc/implementation.rst section 4).
 
 16.2 16-core timing only estimated
@@ -2991,11 +2993,10 @@ threads in its run before the port registers (`make pnr-slice`), at the
 limit of a 24 GB machine, and a run without swap was stopped by the kernel
 at 21.7 GB. Each layout level target therefore makes a 16 GB swap file
 before its flow and removes it afterwards (PNR_SWAP_GB,
-doc/implementation.rst section 2). In the run on the present RTL the
-detailed route reached 20.0 GB in its second iteration, with up to 5.8 GB of
-swap in use beside other builds. While it ran, the disk filled with the
-build folders of other runs, and the flow's route log lost its lines from
-then on, while the make log of the level kept them.
+doc/implementation.rst section 2). On the present RTL, with six threads,
+the detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
+simulations and a gate-level run of other work trees, and about 1 GB of
+swap was seen in use at one reading.
 
 16.18 Abort under DISPATCH_HOLD
 -------------------------------

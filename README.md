@@ -113,7 +113,10 @@ repair_design, with no wires and an ideal clock.
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso` |
-| alc_slice block layout | run again on the present RTL, stopped in detailed route when the working time ran out. After global route: 58,547 cells and 24 macros, every port path met (worst output +511.6 ps setup WC and +127.2 ps hold BC, worst input +116.5 ps and +3.1 ps), worst setup -5.6 ps WC inside the slice and worst hold -12.6 ps BC at a macro pin, before detailed route and the final repair (flow report, doc/verification.rst 16.1) | | `make pnr-slice` |
+| alc_slice block layout: cells, macros, utilization | 58,547 cells, 24 macros, 41.2% | at most 60,000 cells | `make pnr-slice` |
+| alc_slice block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-slice` |
+| alc_slice block layout: worst setup and hold slack, WC and BC | setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1) | 0 | `make pnr-slice` |
+| alc_slice block layout: time and peak memory, 6 threads | 214 minutes, 21.8 GB | | `make pnr-slice PNR_CORES=6` |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
@@ -135,7 +138,7 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout not finished: the alc_slice block of the present RTL was run again on the present RTL but stopped in detailed route, and the alc_shared block and the top have not been laid out (16.1).
+- Layout not finished: the alc_slice block misses hold at BC by 1.6 ps on one path into the alc_siso block, and the alc_shared block and the top have not been laid out (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist without wires or a clock tree (16.2).
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
 - Port change not reviewed: the registered block ports have not had the design review that later work changing the architecture gets (16.4).
@@ -151,7 +154,7 @@ run.
 - Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.14).
 - Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.15).
 - CI time: `.ci/run` has not been timed since the mutant builds were cut, so the 1,800 s and 200 CPU-minute aims are not shown to be met. Beside a layout run, make test took 53.8 CPU-minutes and 11 rows of make mutants 11.6 CPU-minutes, 39.8 before (16.16).
-- Layout memory: the detailed route of alc_slice needs about 23 GB, so each layout level makes a 16 GB swap file (16.17).
+- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.17).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.18).
 - Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.19).
 - Stimulus tied to RTL timing: some testbench draws still depend on design timing, so a fixed seed may not replay the same stimulus after an RTL change (16.20).
