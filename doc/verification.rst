@@ -125,8 +125,8 @@ perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
                    perf_latency_w64
 formal             fifo, skid, rr_arb, core_ctrl, dma_wr,               SymbiYosys and Verilator
-                   dma_rd_short, dma_rd_long, jobq, csr and their
-                   Verilator replays
+                   dma_rd_short, dma_rd_long, jobq, jobq_port, csr
+                   and their Verilator replays
 mutants            every enabled row of mutants.tsv                     copies under build/mutants
 coverage           data of the top-level runs, ctrl, dma, core and      Verilator with coverage
                    slice tests
@@ -272,6 +272,8 @@ AXI4 ordering, outstanding reads and W    tb_dma, memstress, formal dma_rd and d
 beats ahead of AW
 FIFO and arbiter                          formal fifo and rr_arb, every test
 Skid buffers on the slice ports           formal skid (section 14)
+Dispatch promise, records and job bound   formal jobq_port (section 9.2)
+across the slice ports
 Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency,
@@ -1866,6 +1868,126 @@ cover    smtbmc bitwuzla  every cover by step 8 (depth 14), an abort   3 s     m
                           IRQ_STATUS clear in the event cycle
 =======  ===============  ===========================================  ======  ===========
 
+9.2 Slice ports
+---------------
+
+The port tasks (dv/formal/jobq_port.sby) run the harness of section 9 with
+PORTS set, so that every core model sits behind the logic that joins
+alc_jobq to a slice in alc_shared and alc_slice. The harness instances
+alc_shared_disp for the dispatch and status flops of alc_shared, one
+alc_skid per core as the record buffer of alc_shared, and per core a slice
+model (dv/formal/alc_fv_jobq_slice.sv) that keeps the dispatch promise of
+doc/units.rst section 4. The stages between alc_jobq and a core model are
+listed below, in the order a job and then its record pass them.
+
+============================  ======================  ===================================
+Stage                         Instance                Registers
+============================  ======================  ===================================
+dispatch and status flops     alc_shared_disp         job pulse and context, sent flags,
+                                                      copies of disp_ready, idle, busy
+                                                      and abort_ring
+slice ports                   slice model             dispatch register, disp_ready_o,
+                                                      idle_o, busy_o and abort_ring
+record buffer of the slice    alc_skid in the model   two records
+record buffer of alc_shared   alc_skid                two records
+============================  ======================  ===================================
+
+The core behind the slice model is as free as the core model of section 9
+in its finish time and record status, with two rules of a real core. A
+ready core stays ready until a job arrives, as a core with a FREE half
+does, and a job of a ring whose abort has reached the slice ends with
+ABORTED unless its record is already offered. The watched flag of the job
+bound rides beside each job and record as one more payload bit, so both
+record buffers are alc_skid instances one bit wider than those of the
+design.
+
+The slice model asserts the promise as the slice sees it. These checks and
+those of alc_shared_disp and alc_skid are proved in the once and rings
+tasks. The bound tasks keep the job bound alone.
+
+=====================  =========================================================
+Assertion              Property
+=====================  =========================================================
+a_fv_slice_promised    A job reaches a slice only while its registered
+                       disp_ready_o is high.
+a_fv_slice_single      No job reaches a slice while its dispatch register
+                       holds a job that the core does not take in that cycle.
+a_fv_slice_taken       The core takes every job in the cycle after it reached
+                       the slice.
+=====================  =========================================================
+
+The census of section 9 counts five more places per core (the dispatch
+register and the two entries of each record buffer) and the job held in the
+dispatch flops of alc_shared_disp. a_fv_census_keys, a_fv_none_lost and
+a_fv_no_stray_record therefore state exactly-once completion from the
+consumer index to the record ring across the ports. A ring and slot can now
+be open up to 17 times at one core, so the counts are one bit wider. The
+invariants below make the proof inductive.
+
+=====================  =========================================================
+Assertion              Invariant
+=====================  =========================================================
+a_fv_port_promise      The copy of a slice's disp_ready_o that alc_jobq acts on
+                       is true unless a job was sent to that slice in the two
+                       cycles before, and a job sent in the cycle before has
+                       cleared it at the slice. A ready slice, or one with a
+                       job in its dispatch register, has a core that stays
+                       ready with a free half.
+a_fv_port_buffers      A record in the second entry of a record buffer has one
+                       ahead of it in the output register, and in_ready_o is
+                       low.
+a_fv_port_checks       The send checks of alc_shared_disp agree with its sent
+                       flags.
+=====================  =========================================================
+
+The job bound is checked in the bound environment of section 9, with fetch
+and validation cut loose and every wait of the memory and the core at most
+one cycle. When a job is dispatched, up to six records of its core can be
+ahead of it (the other half, four in the record buffers and one in the
+record queue), and the round-robin arbiter of alc_jobq_cmpl can take a
+local record before each of them. The bound therefore grows from 40 cycles
+to 112. At a bound of 64, abc pdr returns a job that is not yet written
+when its count reaches 64, so the least bound lies between 65 and 112
+cycles. A bound of 128 was proved in 891 s, outside the make targets.
+
+The port tasks gave the results below. The make formal figures are from one
+run with FORMAL_SERIAL=1, which starts each proof after the one before has
+ended, at a load average of 2 to 13. The make formal-deep figures are from
+one run of its port tasks alone (JOBQ_DEEP_TASKS and DMA_DEEP_PROOFS left
+empty) at a load average of 7 to 9. Both runs were made beside a layout
+run. Each time is the elapsed time that sby gives for the task, which
+includes the wait for one of the two processes of the proof (19 minutes
+for rings, and most of the time of bound_cover).
+
+===========  ================  ===============  ===================================  ======  ================
+Task         Size              Engine           Result                               Time    Target
+===========  ================  ===============  ===================================  ======  ================
+once         1 core, 1 ring    smtbmc bitwuzla  proved by k-induction of depth 2     208 s   make formal
+cover        1 core, 1 ring    smtbmc bitwuzla  a record and an abort record at      216 s   make formal
+                                                step 17 (depth 20)
+bound_cover  1 core, 1 ring    smtbmc bitwuzla  a decoded record at step 7, the      214 s   make formal
+                                                watched record written at step 14
+                                                (depth 20)
+bound        1 core, 1 ring    abc pdr          job bound of 112 cycles proved       1175 s  make formal-deep
+rings        1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2     3401 s  make formal-deep
+===========  ================  ===============  ===================================  ======  ================
+
+At two cores and one ring the induction step of the port proof did not end
+within its limit of 5,400 s in the same make formal-deep run, so no port
+proof runs at two cores.
+
+In the make formal run, jobq_port took 217 s as a whole and the ten proofs
+1,184 s one after the other. jobq_port is shorter than the two longest
+proofs of the same run, dma_rd_short (294 s) and jobq (270 s).
+
+The RTL checks of alc_jobq are left out of the unbounded port tasks, as in
+section 9. The Verilator replay tb_fv_jobq runs three more harnesses with
+PORTS set, at two cores and two rings, beside the three without. They take
+the same stimulus (a free one, one with waits of at most two cycles and a
+job bound of 160 cycles, and one with a two-entry completion ring) and
+check every harness, alc_jobq, alc_shared_disp and alc_skid assertion as a
+concurrent assertion.
+
 10. alc_dma proofs
 ==================
 
@@ -2724,12 +2846,20 @@ unbounded only in `make formal-deep`, outside CI, because its proofs take
 
 Exactly-once completion is proved unbounded only at one core, with the
 descriptor words, the verdict and the remainder and gcd units freed by
-cutpoints. CI proves it with one ring. With two rings the same proof takes
-477 s and runs in `make formal-deep`, outside CI. The RTL assertions of
-alc_jobq and the watched record are checked only up to depth 48. The job
-cycle bound (40 cycles) is proved only with fetch and validation abstracted,
-one core, one ring and every wait at most one cycle. Ring priority is proved
-at one core and two rings with the same cutpoints (`make formal`), so the
+cutpoints. CI proves it at one ring twice, with the core models at the ports
+of alc_jobq (jobq once) and behind alc_shared_disp, both record buffers and
+a slice model that keeps the dispatch promise (jobq_port once, section 9.2).
+With two rings the first proof takes 477 s and runs in `make formal-deep`,
+outside CI, as does the port proof with two rings (3,401 s). At two cores
+the induction step of the port proof did not end within 5,400 s. The RTL
+assertions of alc_jobq are checked only up to depth 48 without the ports,
+and across the ports only in the Verilator replay. The job cycle bound is
+proved only with fetch and validation abstracted, one core, one ring and
+every wait at most one cycle. It is 40 cycles at the ports of alc_jobq
+(`make formal`) and 112 cycles across the slice ports, a proof of 1,175 s
+that runs in `make formal-deep` only. The least bound across the ports lies
+between 65 and 112 cycles. Ring priority is proved at one core and two rings
+with the same cutpoints and without the slice ports (`make formal`), so the
 overtaking of one higher-ring job by another, which needs three rings, is
 not proved.
 

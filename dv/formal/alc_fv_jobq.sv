@@ -13,9 +13,10 @@ module alc_fv_jobq
   parameter  int unsigned DELAY      = 0,
   parameter  int unsigned BOUND      = 0,
   parameter  int unsigned CRING_LOG2 = 2,
+  parameter  int unsigned PORTS      = 0,
   localparam int unsigned SlotBits   = 2,
   localparam int unsigned NumSlots   = 1 << SlotBits,
-  localparam int unsigned CountWidth = $clog2(2 * NUM_CORES + 13),
+  localparam int unsigned CountWidth = $clog2(2 * NUM_CORES + 13 + PORTS * 4 * NUM_CORES),
   localparam int unsigned WaitWidth  = 6,
   localparam int unsigned AgeWidth   = 8
 ) (
@@ -105,6 +106,7 @@ module alc_fv_jobq
   logic           [    NUM_CORES-1:0] rec_valid;
   logic           [    NUM_CORES-1:0] rec_ready;
   alc_record_t    [    NUM_CORES-1:0] rec;
+  logic           [ALC_NUM_RINGS-1:0] abort_ring;
 
   alc_jobq #(
     .NUM_CORES  (NUM_CORES),
@@ -157,9 +159,7 @@ module alc_fv_jobq
     .rec_valid_i         (rec_valid),
     .rec_ready_o         (rec_ready),
     .rec_i               (rec),
-    // verilator lint_off PINCONNECTEMPTY
-    .abort_ring_o        ()
-    // verilator lint_on PINCONNECTEMPTY
+    .abort_ring_o        (abort_ring)
   );
 
   `ALC_FV_RESET
@@ -296,6 +296,9 @@ module alc_fv_jobq
 
   // Every core holds two jobs and answers them in dispatch order with the
   // ring and slot of the job. One dispatched job can be marked as watched.
+  // Behind the port registers a ready core stays ready until a job arrives,
+  // as a core with a FREE half does, and a job of an aborting ring whose
+  // record is not yet offered ends with ABORTED.
   typedef struct packed {
     logic                  watched;
     logic [ALC_RING_W-1:0] ring;
@@ -304,10 +307,25 @@ module alc_fv_jobq
     alc_status_e           status;
   } job_t;
 
+  logic         [NUM_CORES-1:0]                    core_valid;
+  logic         [NUM_CORES-1:0]                    core_ready;
+  alc_job_ctx_t [NUM_CORES-1:0]                    core_ctx;
+  logic         [NUM_CORES-1:0]                    core_watch;
+  logic         [NUM_CORES-1:0]                    core_idle;
+  logic         [NUM_CORES-1:0]                    core_busy;
+  logic         [NUM_CORES-1:0]                    core_rec_valid;
+  logic         [NUM_CORES-1:0]                    core_rec_ready;
+  alc_record_t  [NUM_CORES-1:0]                    core_rec;
+  logic         [NUM_CORES-1:0]                    core_rec_watch;
+  logic         [NUM_CORES-1:0][ALC_NUM_RINGS-1:0] core_abort;
+  logic         [NUM_CORES-1:0]                    rec_watch;
+
   job_t [NUM_CORES-1:0][CoreDepth-1:0] jobs_q;
+  job_t [NUM_CORES-1:0][CoreDepth-1:0] jobs_d;
   logic [NUM_CORES-1:0][          1:0] held_q;
   logic [NUM_CORES-1:0][WaitWidth-1:0] core_wait_q;
   logic [NUM_CORES-1:0]                offered_q;
+  logic [NUM_CORES-1:0]                armed_q;
   logic                                watching_q;
   logic                                dispatch;
   logic                                watch_start;
@@ -321,18 +339,44 @@ module alc_fv_jobq
 
   always_comb begin
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      disp_ready[core]  = core_take_i[core] && (held_q[core] != 2'(CoreDepth));
-      idle[core]        = (held_q[core] == '0);
-      rec_valid[core]   = (held_q[core] != '0) &&
-                          (offered_q[core] || core_done_i[core] || due(core_wait_q[core]));
-      rec[core]         = '0;
-      rec[core].tag     = jobs_q[core][0].tag;
-      rec[core].status  = jobs_q[core][0].status;
-      rec[core].ring    = jobs_q[core][0].ring;
-      rec[core].slot    = jobs_q[core][0].slot;
-      core_pop[core]    = rec_valid[core] && rec_ready[core];
-      core_push[core]   = disp_valid[core] && disp_ready[core];
-      core_slot[core]   = held_q[core] - 2'(core_pop[core]);
+      core_ready[core]      = (core_take_i[core] || armed_q[core]) &&
+                              (held_q[core] != 2'(CoreDepth));
+      core_idle[core]       = (held_q[core] == '0);
+      core_busy[core]       = (held_q[core] != '0);
+      core_rec_valid[core]  = (held_q[core] != '0) &&
+                              (offered_q[core] || core_done_i[core] || due(core_wait_q[core]));
+      core_rec[core]        = '0;
+      core_rec[core].tag    = jobs_q[core][0].tag;
+      core_rec[core].status = jobs_q[core][0].status;
+      core_rec[core].ring   = jobs_q[core][0].ring;
+      core_rec[core].slot   = jobs_q[core][0].slot;
+      core_rec_watch[core]  = jobs_q[core][0].watched;
+    end
+  end
+
+  assign core_pop  = core_rec_valid & core_rec_ready;
+  assign core_push = core_valid & core_ready;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      core_slot[core] = held_q[core] - 2'(core_pop[core]);
+      jobs_d[core]    = jobs_q[core];
+      for (int unsigned entry = 0; entry < CoreDepth; entry++) begin
+        if ((entry < int'(held_q[core])) && core_abort[core][jobs_q[core][entry].ring] &&
+            !((entry == 0) && core_rec_valid[core])) begin
+          jobs_d[core][entry].status = ALC_ST_ABORTED;
+        end
+      end
+      if (core_pop[core]) begin
+        jobs_d[core][0] = jobs_d[core][1];
+      end
+      if (core_push[core]) begin
+        jobs_d[core][core_slot[core][0]].watched = core_watch[core];
+        jobs_d[core][core_slot[core][0]].ring    = core_ctx[core].ring;
+        jobs_d[core][core_slot[core][0]].slot    = core_ctx[core].slot;
+        jobs_d[core][core_slot[core][0]].tag     = core_ctx[core].tag;
+        jobs_d[core][core_slot[core][0]].status  = core_status_i;
+      end
     end
   end
 
@@ -342,23 +386,193 @@ module alc_fv_jobq
       held_q      <= '0;
       core_wait_q <= '0;
       offered_q   <= '0;
+      armed_q     <= '0;
     end else begin
+      jobs_q <= jobs_d;
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
-        if (core_pop[core]) begin
-          jobs_q[core][0] <= jobs_q[core][1];
-        end
-        if (core_push[core]) begin
-          jobs_q[core][core_slot[core][0]].watched <= watch_start;
-          jobs_q[core][core_slot[core][0]].ring    <= disp_ctx.ring;
-          jobs_q[core][core_slot[core][0]].slot    <= disp_ctx.slot;
-          jobs_q[core][core_slot[core][0]].tag     <= disp_ctx.tag;
-          jobs_q[core][core_slot[core][0]].status  <= core_status_i;
-        end
         held_q[core]      <= core_slot[core] + 2'(core_push[core]);
-        offered_q[core]   <= rec_valid[core] && !rec_ready[core];
+        offered_q[core]   <= core_rec_valid[core] && !core_rec_ready[core];
+        armed_q[core]     <= (PORTS != 0) && core_ready[core] && !core_push[core];
         core_wait_q[core] <= ((held_q[core] != '0) && !core_pop[core]) ?
                              core_wait_q[core] + 1'b1 : '0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Ports between alc_shared and the slices
+  // ==========================================================================
+
+  // With PORTS set, every core sits behind the dispatch and status registers
+  // of alc_shared, its record buffer in alc_shared and a slice model with
+  // the registers of the slice promise. The watched flag rides beside each
+  // job and record as one more payload bit.
+  localparam int unsigned PortSpots  = (PORTS != 0) ? 1 + 5 * NUM_CORES : 1;
+  localparam int unsigned RecordBits = $bits(alc_record_t);
+
+  logic [PortSpots-1:0]                 port_valid;
+  logic [PortSpots-1:0][ALC_RING_W-1:0] port_ring;
+  logic [PortSpots-1:0][ALC_SLOT_W-1:0] port_slot;
+
+  if (PORTS != 0) begin : g_ports
+    logic         [    NUM_CORES-1:0] slice_valid;
+    logic         [    NUM_CORES-1:0] slice_ready;
+    alc_job_ctx_t                     slice_ctx;
+    logic         [    NUM_CORES-1:0] slice_idle;
+    logic         [    NUM_CORES-1:0] slice_busy;
+    logic         [ALC_NUM_RINGS-1:0] slice_abort;
+    logic         [    NUM_CORES-1:0] slice_rec_valid;
+    logic         [    NUM_CORES-1:0] slice_rec_ready;
+    alc_record_t  [    NUM_CORES-1:0] slice_rec;
+    logic         [    NUM_CORES-1:0] slice_rec_watch;
+    logic                             sent_watch_q;
+
+    alc_shared_disp #(
+      .NUM_CORES(NUM_CORES)
+    ) u_disp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .jobq_valid_i(disp_valid),
+      .jobq_ready_o(disp_ready),
+      .jobq_ctx_i  (disp_ctx),
+      .jobq_idle_o (idle),
+      // verilator lint_off PINCONNECTEMPTY
+      .core_busy_o (),
+      // verilator lint_on PINCONNECTEMPTY
+      .abort_ring_i(abort_ring),
+      .disp_valid_o(slice_valid),
+      .disp_ready_i(slice_ready),
+      .disp_ctx_o  (slice_ctx),
+      .idle_i      (slice_idle),
+      .busy_i      (slice_busy),
+      .abort_ring_o(slice_abort)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_watch_q <= 1'b0;
+      end else begin
+        sent_watch_q <= watch_start;
+      end
+    end
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      alc_fv_jobq_slice u_slice (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .disp_valid_i     (slice_valid[core]),
+        .disp_ready_o     (slice_ready[core]),
+        .disp_ctx_i       (slice_ctx),
+        .disp_watch_i     (sent_watch_q),
+        .idle_o           (slice_idle[core]),
+        .busy_o           (slice_busy[core]),
+        .rec_valid_o      (slice_rec_valid[core]),
+        .rec_ready_i      (slice_rec_ready[core]),
+        .rec_o            (slice_rec[core]),
+        .rec_watch_o      (slice_rec_watch[core]),
+        .abort_ring_i     (slice_abort),
+        .core_valid_o     (core_valid[core]),
+        .core_ready_i     (core_ready[core]),
+        .core_ctx_o       (core_ctx[core]),
+        .core_watch_o     (core_watch[core]),
+        .core_idle_i      (core_idle[core]),
+        .core_busy_i      (core_busy[core]),
+        .core_rec_valid_i (core_rec_valid[core]),
+        .core_rec_ready_o (core_rec_ready[core]),
+        .core_rec_i       (core_rec[core]),
+        .core_rec_watch_i (core_rec_watch[core]),
+        .core_abort_ring_o(core_abort[core])
+      );
+
+      alc_skid #(
+        .WIDTH(RecordBits + 1)
+      ) u_rec_skid (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (slice_rec_valid[core]),
+        .in_ready_o (slice_rec_ready[core]),
+        .in_data_i  ({slice_rec_watch[core], slice_rec[core]}),
+        .out_valid_o(rec_valid[core]),
+        .out_ready_i(rec_ready[core]),
+        .out_data_o ({rec_watch[core], rec[core]})
+      );
+
+      // census spots of the dispatch register and of both record buffers
+      localparam int unsigned Spot = 1 + 5 * core;
+
+      alc_record_t slice_out;
+      alc_record_t slice_skid;
+      alc_record_t shared_out;
+      alc_record_t shared_skid;
+
+      assign slice_out   = alc_record_t'(u_slice.u_rec_skid.out_data_q[RecordBits-1:0]);
+      assign slice_skid  = alc_record_t'(u_slice.u_rec_skid.skid_data_q[RecordBits-1:0]);
+      assign shared_out  = alc_record_t'(u_rec_skid.out_data_q[RecordBits-1:0]);
+      assign shared_skid = alc_record_t'(u_rec_skid.skid_data_q[RecordBits-1:0]);
+
+      assign port_valid[Spot]   = u_slice.disp_valid_q;
+      assign port_ring[Spot]    = u_slice.disp_ctx_q.ring;
+      assign port_slot[Spot]    = u_slice.disp_ctx_q.slot;
+      assign port_valid[Spot+1] = u_slice.u_rec_skid.out_valid_q;
+      assign port_ring[Spot+1]  = slice_out.ring;
+      assign port_slot[Spot+1]  = slice_out.slot;
+      assign port_valid[Spot+2] = u_slice.u_rec_skid.skid_valid_q;
+      assign port_ring[Spot+2]  = slice_skid.ring;
+      assign port_slot[Spot+2]  = slice_skid.slot;
+      assign port_valid[Spot+3] = u_rec_skid.out_valid_q;
+      assign port_ring[Spot+3]  = shared_out.ring;
+      assign port_slot[Spot+3]  = shared_out.slot;
+      assign port_valid[Spot+4] = u_rec_skid.skid_valid_q;
+      assign port_ring[Spot+4]  = shared_skid.ring;
+      assign port_slot[Spot+4]  = shared_skid.slot;
+
+      // The copy of the slice ready that alc_jobq acts on is true unless a
+      // job was sent in the two cycles before. A ready slice or a job in the
+      // dispatch register has a core that takes the job in the next cycle,
+      // and each record buffer fills its output register first.
+      logic promise_ok;
+      logic buffers_ok;
+
+      assign promise_ok =
+          (!u_slice.disp_ready_q ||
+           (!u_slice.disp_valid_q && armed_q[core] && (held_q[core] != 2'(CoreDepth)))) &&
+          (!u_slice.disp_valid_q ||
+           (!u_slice.disp_ready_q && armed_q[core] && (held_q[core] != 2'(CoreDepth)))) &&
+          (!u_disp.disp_sent_q[core] || !u_slice.disp_ready_q) &&
+          (!u_disp.disp_ready_q[core] || u_disp.disp_sent_q[core] || u_slice.disp_ready_q);
+      assign buffers_ok =
+          (!u_slice.u_rec_skid.skid_valid_q ||
+           (u_slice.u_rec_skid.out_valid_q && !u_slice.u_rec_skid.in_ready_q)) &&
+          (!u_rec_skid.skid_valid_q || (u_rec_skid.out_valid_q && !u_rec_skid.in_ready_q));
+
+      `ALC_ASSERT(a_fv_port_promise, promise_ok)
+      `ALC_ASSERT(a_fv_port_buffers, buffers_ok)
+    end
+
+    // The send checks of alc_shared_disp keep their own copy of the sends.
+    `ALC_ASSERT(a_fv_port_checks, (u_disp.check_last_q == u_disp.disp_sent_q) &&
+                                  (u_disp.check_pending_q == u_disp.disp_sent_q))
+
+    // the job between the dispatch flops of alc_shared and the slice
+    assign port_valid[0] = |slice_valid;
+    assign port_ring[0]  = slice_ctx.ring;
+    assign port_slot[0]  = slice_ctx.slot;
+  end else begin : g_direct
+    assign core_valid     = disp_valid;
+    assign disp_ready     = core_ready;
+    assign idle           = core_idle;
+    assign rec_valid      = core_rec_valid;
+    assign core_rec_ready = rec_ready;
+    assign rec            = core_rec;
+    assign rec_watch      = core_rec_watch;
+    assign core_abort     = '0;
+    assign port_valid     = '0;
+    assign port_ring      = '0;
+    assign port_slot      = '0;
+
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
+      assign core_ctx[core]   = disp_ctx;
+      assign core_watch[core] = watch_start;
     end
   end
 
@@ -432,7 +646,7 @@ module alc_fv_jobq
   // nothing left anywhere between the consumer index and the record ring
   assign empty = (u_dut.u_fetch.queued == '0) && (u_dut.u_valid.state_q == 3'd0) &&
                  !u_dut.held_valid_q && (u_dut.u_cmpl.u_rec_fifo.count_q == '0) &&
-                 (held_q == '0);
+                 (held_q == '0) && (port_valid == '0);
 
   `ALC_ASSERT(a_fv_pass_slot, !pass || (int'(pass_ring) < NUM_RINGS &&
                                         pass_slot < ALC_SLOT_W'(NumSlots)))
@@ -458,7 +672,8 @@ module alc_fv_jobq
   localparam int unsigned RecDepth    = 1;
   localparam int unsigned QueueSpots  = ALC_NUM_RINGS * NumBuffers;
   localparam int unsigned LaterSpots  = 2 + NUM_CORES * CoreDepth + RecDepth;
-  localparam int unsigned NumSpots    = QueueSpots + LaterSpots;
+  localparam int unsigned PortCensus  = (PORTS != 0) ? PortSpots : 0;
+  localparam int unsigned NumSpots    = QueueSpots + LaterSpots + PortCensus;
   localparam int unsigned JobsWidth   = $clog2((2 + 4) * NUM_CORES + 9);
 
   typedef struct packed {
@@ -572,6 +787,13 @@ module alc_fv_jobq
       spot_valid[spot] = held_entry(position, int'(rec_rd), int'(rec_count), RecDepth);
       spot_ring[spot]  = rec_key[position].ring;
       spot_slot[spot]  = rec_key[position].slot;
+    end
+
+    for (int unsigned position = 0; position < PortCensus; position++) begin
+      spot = QueueSpots + LaterSpots + position;
+      spot_valid[spot] = port_valid[position];
+      spot_ring[spot]  = port_ring[position];
+      spot_slot[spot]  = port_slot[position];
     end
   end
 
@@ -778,14 +1000,7 @@ module alc_fv_jobq
   logic [ALC_RING_W-1:0]  watch_ring_q;
   logic [ALC_SLOT_W-1:0]  watch_slot_q;
 
-  always_comb begin
-    watch_push = 1'b0;
-    for (int unsigned core = 0; core < NUM_CORES; core++) begin
-      if (core_pop[core] && jobs_q[core][0].watched) begin
-        watch_push = 1'b1;
-      end
-    end
-  end
+  assign watch_push = |(rec_valid & rec_ready & rec_watch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -10,6 +10,8 @@ module tb_fv_jobq;
   localparam int unsigned NumRings = 2;
   localparam int unsigned Delay = 2;
   localparam int unsigned Bound = 48;
+  localparam int unsigned PortBound = 160;
+  localparam int unsigned NumHarnesses = 6;
   localparam int unsigned Cycles = 60_000;
   localparam int unsigned DrainCycles = 2_000;
 
@@ -28,7 +30,7 @@ module tb_fv_jobq;
   logic        [NumRings-1:0][ALC_SLOT_W-1:0] ring_prod;
   logic                                     dispatch_hold;
   logic                                     cring_enable;
-  logic        [2:0][ALC_SLOT_W-1:0]        cring_cons;
+  logic        [NumHarnesses-1:0][ALC_SLOT_W-1:0] cring_cons;
   logic                                     cring_clear;
   logic                                     cwerr_clear;
   logic                                     rd_req_ready;
@@ -48,13 +50,15 @@ module tb_fv_jobq;
   alc_status_e                              core_status;
   logic                                     watch;
   logic                                     prio_watch;
-  logic        [2:0][31:0]                  passed;
-  logic        [2:0][31:0]                  written;
-  logic        [2:0]                        watch_done;
+  logic        [NumHarnesses-1:0][31:0]     passed;
+  logic        [NumHarnesses-1:0][31:0]     written;
+  logic        [NumHarnesses-1:0]           watch_done;
   alc_desc_t                                desc;
   logic                                     draining = 1'b0;
   int unsigned                              bound_watches = 0;
   int unsigned                              longest = 0;
+  int unsigned                              port_watches = 0;
+  int unsigned                              port_longest = 0;
   int unsigned                              prio_dispatches = 0;
   int unsigned                              prio_counts[3] = '{0, 0, 0};
   string                                    prio_text;
@@ -67,14 +71,19 @@ module tb_fv_jobq;
 
   // The same stimulus drives a free environment, one with bounded answers,
   // where the job bound is checked, and a free one with a two-entry
-  // completion ring.
-  for (genvar mode = 0; mode < 3; mode++) begin : g_harness
+  // completion ring, first with the cores at alc_jobq and then behind the
+  // slice ports.
+  for (genvar mode = 0; mode < NumHarnesses; mode++) begin : g_harness
+    localparam int unsigned Variant = mode % 3;
+    localparam int unsigned Ports = mode / 3;
+
     alc_fv_jobq #(
       .NUM_CORES (NumCores),
       .NUM_RINGS (NumRings),
-      .DELAY     ((mode == 1) ? Delay : 0),
-      .BOUND     ((mode == 1) ? Bound : 0),
-      .CRING_LOG2((mode == 2) ? 1 : 2)
+      .DELAY     ((Variant == 1) ? Delay : 0),
+      .BOUND     ((Variant == 1) ? ((Ports != 0) ? PortBound : Bound) : 0),
+      .CRING_LOG2((Variant == 2) ? 1 : 2),
+      .PORTS     (Ports)
     ) u_harness (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -155,6 +164,9 @@ module tb_fv_jobq;
       cring_cons[0] = g_harness[0].u_harness.cring_prod;
       cring_cons[1] = g_harness[1].u_harness.cring_prod;
       cring_cons[2] = g_harness[2].u_harness.cring_prod;
+      cring_cons[3] = g_harness[3].u_harness.cring_prod;
+      cring_cons[4] = g_harness[4].u_harness.cring_prod;
+      cring_cons[5] = g_harness[5].u_harness.cring_prod;
     end
     cring_clear   = !draining && chance(2000);
     cwerr_clear   = draining || chance(30);
@@ -195,6 +207,13 @@ module tb_fv_jobq;
         int'(g_harness[1].u_harness.age_q) > longest) begin
       longest <= int'(g_harness[1].u_harness.age_q);
     end
+    if (rst_ni && g_harness[4].u_harness.watch_start) begin
+      port_watches <= port_watches + 1;
+    end
+    if (rst_ni && g_harness[4].u_harness.watching_q &&
+        int'(g_harness[4].u_harness.age_q) > port_longest) begin
+      port_longest <= int'(g_harness[4].u_harness.age_q);
+    end
   end
 
   // ==========================================================================
@@ -219,17 +238,23 @@ module tb_fv_jobq;
       @(negedge clk_i);
       drive();
     end
-    for (int unsigned mode = 0; mode < 3; mode++) begin
+    for (int unsigned mode = 0; mode < NumHarnesses; mode++) begin
       if (passed[mode] != written[mode]) begin
         $display("FAIL tb_fv_jobq: harness %0d passed %0d descriptors, wrote %0d records", mode,
                  passed[mode], written[mode]);
         $fatal(1);
       end
     end
-    if (written[0] < Cycles / 200 || written[1] < Cycles / 200 || written[2] < Cycles / 200 ||
-        bound_watches < 20 || prio_dispatches < 20) begin
-      $display("FAIL tb_fv_jobq: too little traffic (%0d, %0d and %0d records)", written[0],
-               written[1], written[2]);
+    for (int unsigned mode = 0; mode < NumHarnesses; mode++) begin
+      if (written[mode] < Cycles / 200) begin
+        $display("FAIL tb_fv_jobq: too little traffic (harness %0d wrote %0d records)", mode,
+                 written[mode]);
+        $fatal(1);
+      end
+    end
+    if (bound_watches < 20 || port_watches < 20 || prio_dispatches < 20) begin
+      $display("FAIL tb_fv_jobq: too few watched jobs (%0d, %0d) or dispatches (%0d)",
+               bound_watches, port_watches, prio_dispatches);
       $fatal(1);
     end
     prio_text = $sformatf(
@@ -238,6 +263,9 @@ module tb_fv_jobq;
     $display(
         "PASS tb_fv_jobq: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d cycles, %s",
         written[0], written[1], written[2], bound_watches, longest + 1, Bound, prio_text);
+    $display(
+        "PASS tb_fv_jobq ports: %0d, %0d and %0d records, %0d watched jobs within %0d of %0d cycles",
+        written[3], written[4], written[5], port_watches, port_longest + 1, PortBound);
     $finish;
   end
 
