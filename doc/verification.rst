@@ -709,7 +709,7 @@ and on a copy of spec_cring_backlog with WDOG_LIMIT at 200 cycles, each
 test failed, the second with TIMEOUT records.
 
 spec_dispatch_race measures how often a job goes to a busy core while
-another core has just become idle (section 16.29). The monitor tb_slice_mon,
+another core has just become idle (section 16.28). The monitor tb_slice_mon,
 bound to every alc_slice, passes disp_valid_i, disp_ready_o, idle_o, busy_o
 and the tag of disp_ctx_i to the test in every cycle. A dispatch counts as a
 race when its core has busy_o set and another core has idle_o set in the
@@ -2945,7 +2945,7 @@ The 16-core netlist meets 1,876 ps with +137.7 ps after repair_design (`make
 synth`), but without wires or a clock tree, because only the two-core build
 is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
 endpoints before the layout flow buffers them, as in the two-core build
-(section 16.15).
+(section 16.14).
 
 16.3 Block port latencies estimated
 -----------------------------------
@@ -2959,19 +2959,7 @@ section 3). They hold until the alc_shared block and the top are laid out,
 whose run times every path between the blocks again from the saved timing
 models and its own tree.
 
-16.4 Port change not reviewed
------------------------------
-
-The requirements ask that later work which changes the architecture gets the
-same design review as the plan, by reviewers with no part in it who work
-concrete cases through it. The registered block ports, alc_shared and the
-dispatch promise of alc_slice were specified, built and tested
-(doc/units.rst sections 1, 2 and 4, the top-level tests spec_cring_backlog,
-spec_idle_first and spec_backlog_cut, the proof of alc_skid and a seed sweep
-of 3,000 runs), but no such review has been held, so doc/design_review.rst
-has no rows for them.
-
-16.5 Cells of the port registers
+16.4 Cells of the port registers
 --------------------------------
 
 Every handshake between alc_shared and a slice crosses two two-entry skid
@@ -2982,23 +2970,25 @@ record and memory ports. At 16 cores this raised the slice from 83,233 to
 90,686 cells and alc_shared from 74,696 to 148,312 cells, and the 16-core
 build from 1,406,424 to 1,599,288 cells (`make synth`).
 
-16.6 Gate-level runs without timing or X
+16.5 Gate-level runs without timing or X
 ----------------------------------------
 
 `make gl-top` is a zero-delay, two-state simulation, so it checks the logic
 of the netlist but neither its timing nor its handling of unknown values.
 Unknown values are checked only from X through reset, by `make gl-reset`.
 
-16.7 Longer proofs not run again
+16.6 Longer proofs not run again
 --------------------------------
 
 The port registers changed alc_jobq (its in-flight bound grew from two to
-six jobs per core) and added alc_shared and alc_skid. `make formal` and the
-tests of `make test` were run on the present RTL, but the longer proofs of
-`make formal-deep` were not, so their figures in the README belong to the
-earlier RTL.
+six jobs per core) and added alc_shared, alc_shared_disp and alc_skid.
+`make formal` and the tests of `make test` were run on the present RTL. Of
+`make formal-deep`, only the port proofs of alc_jobq (jobq_port bound and
+rings, section 9.2) were run on it. Its other proofs, the alc_dma read path
+unbounded and the alc_jobq proofs at two rings without the ports, were not,
+so their figures in the README belong to the earlier RTL.
 
-16.8 DMA proofs at reduced limits
+16.7 DMA proofs at reduced limits
 ---------------------------------
 
 The alc_dma proofs run at two clients with the limits reduced to 2 reads, 2
@@ -3009,7 +2999,7 @@ write path is proved unbounded in `make formal`. The read path is proved
 unbounded only in `make formal-deep`, outside CI, because its proofs take
 384 s and 373 s, and CI checks it bounded at depths 12 and 13 (section 10).
 
-16.9 Job-queue proofs partial
+16.8 Job-queue proofs partial
 -----------------------------
 
 Exactly-once completion is proved unbounded only at one core, with the
@@ -3031,7 +3021,7 @@ with the same cutpoints and without the slice ports (`make formal`), so the
 overtaking of one higher-ring job by another, which needs three rings, is
 not proved.
 
-16.10 Read clients holding data back
+16.9 Read clients holding data back
 ------------------------------------
 
 A read client may leave beats untaken only while it has at most four bursts
@@ -3049,14 +3039,14 @@ read, the 32 slots were never all busy and alc_jobq never held data back
 TB_PLUSARGS=+READ_HOLD`, section 2.1). Nothing in the design keeps other job
 mixes from reaching eight.
 
-16.11 CRC early-stop hold above the planned figure
+16.10 CRC early-stop hold above the planned figure
 --------------------------------------------------
 
 At N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 -
 (W + D) = 198.5, because backward issue stops for the whole hold. It stays
 within ceil(N/8) - W, which `make test-core` checks.
 
-16.12 Four replicas below the port rate
+16.11 Four replicas below the port rate
 ---------------------------------------
 
 With four replicas the read port carries 0.83 beats per clock (bursts
@@ -3065,19 +3055,19 @@ Clients that hold data back did not limit the reads in that run, because
 they never left the others fewer than 16 slots (`make perf-top
 TB_PLUSARGS=+READ_HOLD`).
 
-16.13 Coverage gaps
+16.12 Coverage gaps
 -------------------
 
 Verilator puts no point on continuous assigns, and toggle coverage is not
 measured.
 
-16.14 Data registers without enables
+16.13 Data registers without enables
 ------------------------------------
 
 The branch and pipeline data registers of alc_acs and alc_ext load every
 cycle to save cells, which costs dynamic power while no step is valid.
 
-16.15 Hold before layout
+16.14 Hold before layout
 ------------------------
 
 With an ideal clock and no wires, 1,633 endpoints of the two-core build miss
@@ -3088,7 +3078,7 @@ corners. The slow corner holds by at least 37.3 ps, and setup holds by 255.7
 ps after repair_design. The layout flow buffers these paths, as it did in
 the alc_siso block.
 
-16.16 CI time
+16.15 CI time
 -------------
 
 No full .ci/run has been timed since the mutant builds were cut (section
@@ -3115,7 +3105,7 @@ and 4-core builds add about 350 CPU-seconds to make test, and at this load
 the two builds side by side did not shorten make test-top (798 s against
 589 s before).
 
-16.17 Layout memory
+16.16 Layout memory
 -------------------
 
 The detailed route of the alc_slice block peaked at 23.1 GB with four
@@ -3128,7 +3118,7 @@ the detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
 simulations and a gate-level run of other work trees, and about 1 GB of
 swap was seen in use at one reading.
 
-16.18 Abort under DISPATCH_HOLD
+16.17 Abort under DISPATCH_HOLD
 -------------------------------
 
 An abort completes only when the ring's passed descriptors can be validated
@@ -3139,7 +3129,7 @@ completes only after the hold is cleared and a core has taken the jobs ahead
 of it. doc/interface.rst section 9.3 states this, and abort_hold_order
 checks each wait order.
 
-16.19 Register timing seen only through reads
+16.18 Register timing seen only through reads
 ---------------------------------------------
 
 RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only
@@ -3156,7 +3146,7 @@ that meet that cycle. The CTRL change of an abort that ends two cycles after
 its own write is checked there only from the cycle after it, because two
 write responses of the register port come at least three cycles apart.
 
-16.20 Stimulus tied to RTL timing
+16.19 Stimulus tied to RTL timing
 ---------------------------------
 
 Each long-running top-level testbench process (the test sequence, the five
@@ -3176,7 +3166,7 @@ replay the stimulus that failed, and the seeding rests on Verilator 5.052
 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv
 (section 13).
 
-16.21 Abort and watchdog in one cycle
+16.20 Abort and watchdog in one cycle
 -------------------------------------
 
 Doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job
@@ -3185,14 +3175,14 @@ ports, so spec_abort_race sweeps the abort across it cycle by cycle and
 checks one record per job, ABORTED up to one offset and TIMEOUT after it,
 and ABORT_DONE, but not which offset is the tie.
 
-16.22 Validation time
+16.21 Validation time
 ---------------------
 
 Each descriptor that reaches the profile reads now takes about 24 cycles
 more, because the mask patterns are read twice and the stream lengths are
 formed step by step for the end check.
 
-16.23 Mutant kills that rest on seeds
+16.22 Mutant kills that rest on seeds
 -------------------------------------
 
 Row 59 is killed by the check that no bus valid is high in or just after
@@ -3201,7 +3191,7 @@ when it was measured, on their seeds. Row 53 shows that no top-level test
 reaches the a-priori clip at -217 with an unsaturated result, which only
 test-siso checks.
 
-16.24 Abort windows seen through assertions
+16.23 Abort windows seen through assertions
 -------------------------------------------
 
 Core abort_window and abort_window_crc sweep the abort cycle of a half over
@@ -3215,21 +3205,21 @@ mode, so a build without assertions would miss the second. The window after
 the last step of a decoder-1 pass is placed by the step count of
 doc/units.rst section 6, not by a port event.
 
-16.25 alc_siso steps during a flush
+16.24 alc_siso steps during a flush
 -----------------------------------
 
 In_ready_o of alc_siso does not look at its flush, so alc_siso relies on
 alc_core_ctrl never starting a half-iteration before idle_o, which only
 assertions check.
 
-16.26 Abort waits for the permutation
+16.25 Abort waits for the permutation
 -------------------------------------
 
 Alc_perm is not cancelled with the fetch, so an abort just after a decoder-1
 pass waits up to 12 cycles for a permutation set-up whose result is
 discarded.
 
-16.27 Priority test timing
+16.26 Priority test timing
 --------------------------
 
 The stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against
@@ -3241,7 +3231,7 @@ higher-ring dispatches after a descriptor's last beat, both fetched before
 it, is proved on alc_jobq at one core and two rings (`make formal`, section
 9), not at four rings.
 
-16.28 Widths defined again in the alc_siso units
+16.27 Widths defined again in the alc_siso units
 ------------------------------------------------
 
 The three children of alc_siso define their window, offset and head widths
@@ -3250,7 +3240,7 @@ changes the sources of the saved alc_siso block, which would then have to be
 laid out again, so they are changed when alc_siso is laid out again for
 another reason.
 
-16.29 Dispatch race after a core frees
+16.28 Dispatch race after a core frees
 --------------------------------------
 
 alc_jobq picks a core from copies of idle_o and disp_ready_o that are two
@@ -3272,7 +3262,7 @@ Lp = 64 and the bounds of doc/units.rst section 6, N + W + Lp + 24 = 2,168
 cycles for those two and N + W + 24 = 2,104 cycles for the other 30, one
 decode takes 2 x 2,168 + 30 x 2,104 = 67,456 cycles, or 126.6 µs at 533 MHz.
 In a CRC early-stop mode the CRC hold can add up to ceil(N/8) - W = 224
-cycles to each half-iteration (section 16.11), 74,624 cycles or 140.0 µs in
+cycles to each half-iteration (section 16.10), 74,624 cycles or 140.0 µs in
 all.
 
 spec_dispatch_race met no race in the 96 dispatches of random traffic of its

@@ -120,13 +120,14 @@ repair_design, with no wires and an ideal clock.
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
-| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
-| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
+| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
+| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved on the present RTL in 3,401 s and 1,175 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
+| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
 | mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them, and the new row 79 of alc_shared_disp was run and killed | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | not timed since the mutant builds were cut. Beside a layout run, make test took 53.8 CPU-minutes, and make mutants is estimated from 11 rows at about 62 CPU-minutes (doc/verification.rst 16.16) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | not timed since the mutant builds were cut. Beside a layout run, make test took 53.8 CPU-minutes, and make mutants is estimated from 11 rows at about 62 CPU-minutes (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -141,29 +142,28 @@ run.
 - Layout not finished: the alc_slice block misses hold at BC by 1.6 ps on one path into the alc_siso block, and the alc_shared block and the top have not been laid out (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist without wires or a clock tree (16.2).
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
-- Port change not reviewed: the registered block ports have not had the design review that later work changing the architecture gets (16.4).
-- Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.5).
-- Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state simulation (16.6).
-- Longer proofs not run again: `make formal-deep` was last run on the RTL before the port registers (16.7).
-- DMA proofs at reduced limits: the alc_dma proofs run at two clients and reduced limits (16.8).
-- Job-queue proofs partial: exactly-once completion is proved unbounded at one core, and ring priority at two rings (16.9).
-- Read clients holding data back: eight or more clients holding data back at once can stop the others, and the 16-core runs reach at most five (16.10).
-- CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the hold costs 218 cycles against the planned 198.5 (16.11).
-- Four replicas below the port rate: with four replicas the read port carries 0.83 beats per clock and throughput falls to 592.6 Mbit/s (16.12).
-- Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.13).
-- Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.14).
-- Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.15).
-- CI time: `.ci/run` has not been timed since the mutant builds were cut, so the 1,800 s and 200 CPU-minute aims are not shown to be met. Beside a layout run, make test took 53.8 CPU-minutes and 11 rows of make mutants 11.6 CPU-minutes, 39.8 before (16.16).
-- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.17).
-- Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.18).
-- Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.19).
-- Stimulus tied to RTL timing: some testbench draws still depend on design timing, so a fixed seed may not replay the same stimulus after an RTL change (16.20).
-- Abort and watchdog in one cycle: the tie between an abort and a watchdog expiry in one cycle is not checked at its exact offset (16.21).
-- Validation time: each descriptor that reaches the profile reads takes about 24 cycles more than planned (16.22).
-- Mutant kills that rest on seeds: rows 59 and 53 are killed only through particular seeds or the unit test (16.23).
-- Abort windows seen through assertions: one abort fix of alc_core_ctrl is caught only by assertions, not by the scoreboard (16.24).
-- alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start a half-iteration during a flush (16.25).
-- Abort waits for the permutation: an abort just after a decoder-1 pass waits up to 12 cycles for alc_perm (16.26).
-- Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.27).
-- Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and alc_siso_bound define their window, offset and head widths locally (16.28).
-- Dispatch race after a core frees: a job picked in the two cycles after a core becomes idle can go to a busy core and wait there for a whole decode of the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and random traffic met no such race in 1,536 dispatches (16.29).
+- Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.4).
+- Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state simulation (16.5).
+- Longer proofs not run again: apart from the port proofs of alc_jobq, `make formal-deep` was last run on the RTL before the port registers (16.6).
+- DMA proofs at reduced limits: the alc_dma proofs run at two clients and reduced limits (16.7).
+- Job-queue proofs partial: exactly-once completion is proved unbounded at one core, and ring priority at two rings (16.8).
+- Read clients holding data back: eight or more clients holding data back at once can stop the others, and the 16-core runs reach at most five (16.9).
+- CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the hold costs 218 cycles against the planned 198.5 (16.10).
+- Four replicas below the port rate: with four replicas the read port carries 0.83 beats per clock and throughput falls to 592.6 Mbit/s (16.11).
+- Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.12).
+- Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.13).
+- Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.14).
+- CI time: `.ci/run` has not been timed since the mutant builds were cut, so the 1,800 s and 200 CPU-minute aims are not shown to be met. Beside a layout run, make test took 53.8 CPU-minutes and 11 rows of make mutants 11.6 CPU-minutes, 39.8 before (16.15).
+- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.16).
+- Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.17).
+- Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.18).
+- Stimulus tied to RTL timing: some testbench draws still depend on design timing, so a fixed seed may not replay the same stimulus after an RTL change (16.19).
+- Abort and watchdog in one cycle: the tie between an abort and a watchdog expiry in one cycle is not checked at its exact offset (16.20).
+- Validation time: each descriptor that reaches the profile reads takes about 24 cycles more than planned (16.21).
+- Mutant kills that rest on seeds: rows 59 and 53 are killed only through particular seeds or the unit test (16.22).
+- Abort windows seen through assertions: one abort fix of alc_core_ctrl is caught only by assertions, not by the scoreboard (16.23).
+- alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start a half-iteration during a flush (16.24).
+- Abort waits for the permutation: an abort just after a decoder-1 pass waits up to 12 cycles for alc_perm (16.25).
+- Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.26).
+- Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and alc_siso_bound define their window, offset and head widths locally (16.27).
+- Dispatch race after a core frees: a job picked in the two cycles after a core becomes idle can go to a busy core and wait there for a whole decode of the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and random traffic met no such race in 1,536 dispatches (16.28).
