@@ -3081,16 +3081,22 @@ the alc_siso block.
 16.15 CI time
 -------------
 
-No full .ci/run has been timed since the mutant builds were cut (section
-7), so neither the 1,800 s nor the 200 CPU-minute aim is shown to be met.
-The last .ci/run in a fresh clone, on 8 cores beside the alc_slice layout
-in detailed route and other builds, took 117 s for lint, 2,513 s for test,
-173 s for elab, 910 s for formal and 317 s for coverage. formal failed
-there, because the core_ctrl proof passed its 400 s limit at that load, and
-make mutants stopped when the disk of the machine filled. make formal then
-passed in 378 s (16.4 CPU-minutes) beside the layout.
+A .ci/run in a fresh clone on 8 cores took 2,219 s and 176.5 CPU-minutes
+(user and system time of the whole run, /usr/bin/time). Its targets took
+37 s for lint, 701 s for test, 72 s for elab, 427 s for formal, 189 s for
+coverage and 793 s for mutants, all passing, with 66 of the 68 mutant rows
+killed and rows 17 and 60 waived. The run is above the aim of 1,800 s and
+within the aim of 200 CPU-minutes. Its first minutes overlapped the last
+reports of a layout run, and its formal, coverage and mutants targets ran
+beside a separate make formal of 552 s and 36 CPU-minutes in another
+clone, so its wall time is above that of an idle machine. It ran before the
+port proof of alc_jobq (jobq_port, section 9.2) joined make formal, which
+adds a proof of about 220 s run beside the others. make test and make
+mutants are the long targets and run in parallel, so a 2-core machine is
+estimated, not measured, to need about half the CPU time, near 90 minutes.
 
-After the change, in a work tree on 8 cores beside the alc_slice layout and
+Before that run, once the mutant builds had been cut (section 7), in a
+work tree on 8 cores beside the alc_slice layout and
 the builds of other work trees, make test took 53.8 CPU-minutes and 1,387 s
 from an empty build folder and compiler cache (TEST_JOBS=2, load about 13),
 against 44.1 CPU-minutes and 993 s before the change at a load of about 9.

@@ -123,11 +123,11 @@ repair_design, with no wires and an ideal clock.
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved on the present RTL in 3,401 s and 1,175 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
-| mutants killed | whole table on the RTL before the port registers: 64 of 66 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77. On the present RTL rows 24, 30, 38, 39, 48, 49, 57, 58, 59, 74, 75, 77 and 78 were run again and killed, the rows of every changed file among them, and the new row 79 of alc_shared_disp was run and killed | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77 | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | not timed since the mutant builds were cut. Beside a layout run, make test took 53.8 CPU-minutes, and make mutants is estimated from 11 rows at about 62 CPU-minutes (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | 2,219 s and 176.5 CPU-minutes (lint 37 s, test 701 s, elab 72 s, formal 427 s, coverage 189 s, mutants 793 s), partly beside a proof run, before the port proof of alc_jobq joined make formal (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -153,7 +153,7 @@ run.
 - Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.12).
 - Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.13).
 - Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.14).
-- CI time: `.ci/run` has not been timed since the mutant builds were cut, so the 1,800 s and 200 CPU-minute aims are not shown to be met. Beside a layout run, make test took 53.8 CPU-minutes and 11 rows of make mutants 11.6 CPU-minutes, 39.8 before (16.15).
+- CI time: `.ci/run` took 2,219 s on 8 cores, above the 1,800 s aim, and 176.5 CPU-minutes, within the 200 CPU-minute aim, in one run partly beside a proof run (16.15).
 - Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.16).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.17).
 - Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.18).
