@@ -608,11 +608,11 @@ class tb_tests;
     env.wait_idle();
   endtask
 
-  function tb_job long_job(int p, int n);
+  function tb_job long_job(int p, int n, int iterations = 8);
     tb_job job;
     job            = env.new_job(p, n);
     job.mask       = 0;
-    job.iterations = 8;
+    job.iterations = iterations;
     job.es_mode    = ALC_ES_OFF;
     job.lsb_scale  = 2;
     job.reenc_mode = ALC_REENC_MOTHER;

@@ -175,25 +175,6 @@ class tb_tests_spec_race extends tb_tests_spec_flow;
   // Common steps
   // ==========================================================================
 
-  function tb_job fixed_job(int p, int n, int iterations);
-    tb_job job;
-    job            = env.new_job(p, n);
-    job.mask       = 0;
-    job.iterations = iterations;
-    job.es_mode    = ALC_ES_OFF;
-    job.lsb_scale  = 2;
-    job.reenc_mode = ALC_REENC_MOTHER;
-    env.prepare(job);
-    return job;
-  endfunction
-
-  task wait_start(tb_job job);
-    longint start;
-    start = cif.cycle;
-    while (job.start_cycle < 0 && cif.cycle - start < 20_000) env.wait_cycles(1);
-    if (job.start_cycle < 0) tb_error($sformatf("tag %0h not dispatched", job.tag));
-  endtask
-
   // for use while the consumer is stopped
   task wait_record(tb_job job);
     longint start;
@@ -343,18 +324,18 @@ class tb_tests_spec_race extends tb_tests_spec_flow;
     if (ahead == null || !env.sb.jobs.exists(ahead.tag) ||
         cif.cycle - ahead.start_cycle > 2 * ahead.iterations * ahead.n_couples - 6000) begin
       if (ahead != null) wait_record(ahead);
-      ahead = fixed_job(1, env.profiles[1].n_couples, 8);
+      ahead = long_job(1, env.profiles[1].n_couples);
       env.submit(ahead, 0);
-      wait_start(ahead);
+      wait_dispatch(ahead);
     end
 
     // the long job's LLR reads would slow the short jobs
     while (ahead.decode_cycle < 0 && env.sb.jobs.exists(ahead.tag)) env.wait_cycles(16);
-    first = fixed_job(0, ALC_MIN_COUPLES, 1);
+    first = long_job(0, ALC_MIN_COUPLES, 1);
     env.submit(first, 0);
-    wait_start(first);
+    wait_dispatch(first);
     env.axil.write(ALC_REG_CTRL, 32'h1);
-    second = fixed_job(0, ALC_MIN_COUPLES, 1);
+    second = long_job(0, ALC_MIN_COUPLES, 1);
     env.submit(second, 0);
     target = first.start_cycle + offset;
     if (cif.cycle >= target) begin
@@ -362,7 +343,7 @@ class tb_tests_spec_race extends tb_tests_spec_flow;
     end
     while (cif.cycle < target) env.wait_cycles(1);
     env.axil.write(ALC_REG_CTRL, 32'h0);
-    wait_start(second);
+    wait_dispatch(second);
     wait_record(first);
     if (second.core == ahead.core) begin
       wait_record(ahead);
