@@ -19,7 +19,19 @@ CORE_RTL := rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_fifo.sv rtl/alc_ram_1rw.sv r
             rtl/alc_siso_bound.sv rtl/alc_siso.sv rtl/alc_core.sv
 CORE_TB  := dv/model/alc_dpi_pkg.sv dv/core/core_tb_if.sv dv/core/core_tb_pkg.sv dv/core/tb_core.sv
 
-.PHONY: build-core test-core
+# Builds tb_core for each couple count in $(1) under $$out, linked with the
+# model library that build-core leaves there.
+define core_build
+	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
+	for m in $(1); do \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
+	    $(CORE_RTL) $(CORE_TB) $$lib \
+	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
+	done
+endef
+
+.PHONY: build-core build-core-2048 test-core
 
 # Builds the model library, tb_perm and tb_core with 512 and 2048 couples,
 # for test-core and make regress. CORE_SIZES picks the tb_core builds.
@@ -31,17 +43,17 @@ build-core:
 	  gcc -O2 -fPIC -Idv/model -c dv/model/$$c.c -o $$out/model/$$c.o; \
 	done; \
 	ar rcs $$out/model/libalc_model.a $$out/model/*.o; \
-	lib=$$(cd $$out/model && pwd)/libalc_model.a; \
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_perm -CFLAGS -O1 --Mdir $$out/perm -o tb_perm \
 	  rtl/alc_lint.vlt rtl/alc_pkg.sv rtl/alc_perm.sv dv/core/tb_perm.sv \
 	  > $$out/perm.build.log 2>&1 || { tail -n 30 $$out/perm.build.log; exit 1; }; \
-	for m in $(CORE_SIZES); do \
-	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Irtl \
-	    --top-module tb_core -GMAX_COUPLES=$$m -CFLAGS -O1 --Mdir $$out/c$$m -o tb_core \
-	    $(CORE_RTL) $(CORE_TB) $$lib \
-	    > $$out/c$$m.build.log 2>&1 || { tail -n 30 $$out/c$$m.build.log; exit 1; }; \
-	done
+	$(call core_build,$(CORE_SIZES))
+
+# Builds tb_core with 2048 couples alone, for the first 2048-couple run of
+# test-core with TB_STOP=1. The model library of build-core must be in place.
+build-core-2048:
+	@set -e; out=$(CORE_OUT); \
+	$(call core_build,2048)
 
 # With TB_STOP=1, as in the mutant runs, no run is started after the first
 # failure, and tb_core with 2048 couples is built only when its first run is
@@ -60,7 +72,7 @@ test-core: build-core
 	           "c2048/tb_core +test=cycles +seed=7"; do \
 	  case $$run in c2048/*) \
 	    case " $$made " in *" 2048 "*) ;; *) \
-	      $(MAKE) --no-print-directory -s build-core CORE_SIZES=2048 || { fail=1; break; }; \
+	      $(MAKE) --no-print-directory -s build-core-2048 || { fail=1; break; }; \
 	      made="$$made 2048" ;; esac ;; esac; \
 	  log=$$out/$$(echo $$run | tr -c 'a-z0-9' '_').log; \
 	  if $$out/$$run > $$log 2>&1 && grep -q '^PASS' $$log; then \
