@@ -115,7 +115,15 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_valid_pairs, spec_record_stop,
                    spec_out_layout, spec_wdog_waits,
                    spec_abort_race, spec_cring_backlog,
-                   spec_backlog_cut, spec_dispatch_race
+                   spec_backlog_cut, spec_dispatch_race,
+                   spec_codec_lengths, spec_codec_windows,
+                   spec_codec_masks, spec_codec_crc,
+                   spec_codec_scale, spec_codec_llr,
+                   spec_codec_mix, spec_host_base_carry,
+                   spec_host_ring_max, spec_host_wdog_wide,
+                   spec_host_strobes, spec_host_halt_abort,
+                   spec_host_abort_ctrl, spec_host_ring_off,
+                   spec_host_b_held
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -357,6 +365,30 @@ the slice ports, with their extra wait
 Reset and ring abort while records wait   spec_backlog_cut
 for a full completion ring and LLR
 beats arrive
+Decoding at the corner values of the      spec_codec_lengths, spec_codec_windows,
+build: N from 48 to 1,024 over every      spec_codec_masks, spec_codec_crc,
+circulation row, windows and prologues    spec_codec_scale, spec_codec_llr,
+at their ends, mask periods 1 and 32,     spec_codec_mix
+CRC of 1 and 32 bits, scale tables of 0
+and 31, LLR widths 4 and 8 with 1 to 4
+replicas, each job also checked against
+the stop rule, CRC, channel error count
+and re-encoder of the decoder
+specification
+Ring and completion-ring bases carried    spec_host_base_carry
+across a 4 GB line
+Largest SIZE, 32,767 records, PROD and    spec_host_ring_max
+CONS wrapping, a failed write at the
+last slot
+WDOG_LIMIT over all 32 bits               spec_host_wdog_wide
+Write strobes on ring registers           spec_host_strobes
+Abort of a halted ring, CTRL written      spec_host_halt_abort,
+during an abort                           spec_host_abort_ctrl
+BASE and SIZE changed while a ring is     spec_host_ring_off
+disabled, a record retried into a
+disabled completion ring
+Register side effects held back until     spec_host_b_held
+the write's own BVALID
 Reset value of every register at          regs_reset_values
 power-on and after traffic, bus outputs
 and irq_o low before the next edge when
@@ -740,6 +772,29 @@ two or more cycles later went to core 1. With the seed of the list the two
 raced jobs waited 10,044 and 16,985 cycles longer than on an idle core, the
 second behind a decode of 17,837 cycles, and 16,985 cycles was the longest
 wait of the 16 seeds.
+
+The spec_codec tests draw their jobs at the corner values of the decoder
+specification and check each one against figures worked out from that
+specification before the job is sent, besides the scoreboard's comparison
+with the C model: the stop rule, the CRC value and pass flag, the channel
+error count from the stream read back from memory, the code bits and end
+state from a re-encoder of the testbench's own, the layouts of both output
+streams and the metric bound. The extrinsic arithmetic and the window
+schedule have no second reference in these tests. spec_codec_crc also
+runs a CRC of one bit with polynomial 0, whose check passes on any
+decisions, which the specification allows. spec_codec_scale counted 55,852
+extrinsics at +/-127 and 4,838 steps at the a-priori clip of -217.
+
+The spec_host tests check the register rules of the interface
+specification at their ends: bases that carry into BASE_HI, the largest
+SIZE with 32,767 records and a failed write at the last slot, limits of
+2^k + 3 in WDOG_LIMIT, partial strobes, CTRL writes during an abort,
+bases and sizes changed while a ring is disabled, and side effects held
+back until the write's own BVALID. spec_host_b_held passes because the
+port holds AWREADY low until the previous B is taken, so it guards only
+against a port that takes the next write early. Each test was run with
+the seed of the list and with seeds 1 to 3, and each failed on a copy of
+the testbench with one expected value reversed.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random
@@ -3283,3 +3338,15 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
+
+16.29 Register rules the specification leaves open
+--------------------------------------------------
+
+The spec_host tests (section 3) found two cases whose outcome the interface
+specification does not give, and test neither exactly. The latency of
+IRQ_STATUS.ABORT_DONE is given from the last record response of the ring
+and from the CTRL write, but not for an abort whose last event is the
+return of a descriptor read.
+The error capture of a failed record write is implied only through
+IRQ_STATUS, and spec_host_ring_max takes it to happen on the successful
+retry, as the RTL does.

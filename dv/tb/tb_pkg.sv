@@ -66,6 +66,8 @@ package tb_pkg;
   `include "tb_tests_spec_regs.svh"
   `include "tb_tests_spec_flow.svh"
   `include "tb_tests_spec_race.svh"
+  `include "tb_tests_spec_codec.svh"
+  `include "tb_tests_spec_host.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;
