@@ -477,9 +477,10 @@ reads below ``2^SIZE``.
 
 Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or has descriptor
 reads outstanding returns SLVERR and changes nothing. An accepted write to
-SIZE sets PROD and CONS to 0. A ring with SIZE 0 fetches nothing. Every write
-to CTRL sets ENABLE from bit 0, so an abort of a running ring is requested by
-writing 0x3.
+SIZE, whatever its strobes, sets PROD and CONS to 0. A ring with SIZE 0
+fetches nothing. Every write to CTRL with WSTRB[0] set sets ENABLE from bit 0
+and requests an abort if bit 1 is 1, so an abort of a running ring is
+requested by writing 0x3. A write to CTRL with WSTRB[0] clear changes nothing.
 
 An enabled ring that is not halted or aborting fetches the descriptors from
 CONS up to PROD. CONS advances past a descriptor when its data returns, in
@@ -551,16 +552,21 @@ The completion ring has the registers below, at offset 0x0180.
      - STATUS
      - RO
      - 0x1
-     - 0 FULL (reads 1 while SIZE is 0)
+     - 0 FULL (reads 1 while SIZE is 0), 1 WRITING
 
 Record ``i`` is at ``BASE + 16 i``. The ring is full when PROD + 1 equals
 CONS modulo ``2^SIZE``. CONS holds bits 15:0 as written and is used modulo
 ``2^SIZE``, and PROD always reads below ``2^SIZE``. Records are written only
 while the ring is enabled and not full, and otherwise wait in order. The
 block writes the record at PROD, waits for its write response, then advances
-PROD and sets IRQ_STATUS.RECORD. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled
-returns SLVERR and changes nothing, and an accepted write to SIZE sets PROD
-and CONS to 0.
+PROD and sets IRQ_STATUS.RECORD. A record write is started only while the
+ring is enabled, and once started it runs to its write response even if
+ENABLE is cleared meanwhile. STATUS.WRITING reads 1 from its start to that
+response. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or
+STATUS.WRITING is 1 returns SLVERR and changes nothing, because the record
+in flight would otherwise land in the old ring and advance PROD in the new
+one. An accepted write to SIZE, whatever its strobes, sets PROD and CONS to
+0.
 
 5.5 Profiles
 ------------

@@ -244,6 +244,9 @@ of alc_dma. This follows from the RTL and has not been measured.
    * - cring_prod_i[16]
      - in
      - completion ring producer index
+   * - cring_writing_i
+     - in
+     - a record write is outstanding (completion ring STATUS.WRITING)
    * - prof_rd_valid_i, prof_rd_ready_o, prof_rd_addr_i[10]
      - in, out, in
      - profile word read request, address {profile, word offset / 4}

@@ -123,7 +123,7 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_host_ring_max, spec_host_wdog_wide,
                    spec_host_strobes, spec_host_halt_abort,
                    spec_host_abort_ctrl, spec_host_ring_off,
-                   spec_host_b_held
+                   spec_host_b_held, spec_cring_writing
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -389,6 +389,9 @@ disabled, a record retried into a
 disabled completion ring
 Register side effects held back until     spec_host_b_held
 the write's own BVALID
+Completion-ring BASE and SIZE refused     spec_cring_writing
+while a record write is outstanding,
+STATUS.WRITING
 Reset value of every register at          regs_reset_values
 power-on and after traffic, bus outputs
 and irq_o low before the next edge when
@@ -795,6 +798,16 @@ port holds AWREADY low until the previous B is taken, so it guards only
 against a port that takes the next write early. Each test was run with
 the seed of the list and with seeds 1 to 3, and each failed on a copy of
 the testbench with one expected value reversed.
+
+spec_cring_writing slows every write response to 3,000 cycles, disables
+the completion ring once a record's W beat has been taken and writes SIZE,
+BASE_LO and BASE_HI before the response. Each write must return SLVERR and
+STATUS.WRITING must read 1, the record must land at the old PROD, and
+SIZE must be taken once the response is in. On the RTL before the
+refusal, the test failed at the SIZE write, which returned OKAY. By the
+RTL of alc_jobq_cmpl, PROD is then set to 0 and advanced to 1 by the
+response of the record written to the old ring, so software reads a slot
+that was never written.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random

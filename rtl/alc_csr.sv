@@ -43,6 +43,7 @@ module alc_csr
   output logic           [ALC_NUM_RINGS-1:0] ring_clear_o,
   output alc_cring_cfg_t                     cring_cfg_o,
   input  logic           [   ALC_SLOT_W-1:0] cring_prod_i,
+  input  logic                               cring_writing_i,
   output logic                               cring_clear_o,
   output logic                               dispatch_hold_o,
 
@@ -296,7 +297,7 @@ module alc_csr
       AREA_CRING: begin
         wr_refused = wr_refused || (wr_decode.ring_reg inside {RingProd, RingStatus}) ||
                      ((wr_decode.ring_reg inside {RingBaseLo, RingBaseHi, RingSize}) &&
-                      cring_cfg_o.enable);
+                      (cring_cfg_o.enable || cring_writing_i));
       end
       default: begin
         wr_refused = wr_refused || (wr_decode.prof_word == ProfStatus) ||
@@ -554,7 +555,7 @@ module alc_csr
             RingProd:   value = 32'(cring_prod_i);
             RingCons:   value = 32'(cring_cfg_o.cons);
             RingCtrl:   value = {31'd0, cring_cfg_o.enable};
-            RingStatus: value = {31'd0, cring_full};
+            RingStatus: value = {30'd0, cring_writing_i, cring_full};
             default:    value = '0;
           endcase
         end

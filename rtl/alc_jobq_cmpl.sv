@@ -27,6 +27,7 @@ module alc_jobq_cmpl
   input  alc_cring_cfg_t                  cring_cfg_i,
   input  logic                            cring_clear_i,
   output logic           [ALC_SLOT_W-1:0] cring_prod_o,
+  output logic                            cring_writing_o,
   input  logic                            cwerr_clear_i,
 
   // write client of alc_dma
@@ -185,6 +186,10 @@ module alc_jobq_cmpl
   assign written_o = written;
   assign written_ring_o = head.ring;
 
+  // A record write, once started, runs to its response whatever the ring's
+  // enable, so the ring's base and size must not change until it ends.
+  assign cring_writing_o = (state_q != C_IDLE);
+
   logic [ALC_ADDR_W-1:0] addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,6 +301,7 @@ module alc_jobq_cmpl
   `ALC_ASSERT_IMPLY(a_cmpl_write_room, wr_req_valid_o, head_valid)
   `ALC_ASSERT_IMPLY(a_cmpl_rec_hold, push, source_valid[grant_index])
   `ALC_ASSERT_IMPLY(a_cmpl_no_write_on_error, state_q != C_IDLE, !cwerr_q)
+  `ALC_ASSERT_IMPLY(a_cmpl_no_clear_writing, cring_clear_i, state_q == C_IDLE)
 
   // the queue drops these bits
   logic unused_bits;

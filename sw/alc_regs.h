@@ -93,6 +93,7 @@
 #define ALC_RING_STATUS_READS_PENDING    0x00000008u
 
 #define ALC_CRING_STATUS_FULL            0x00000001u
+#define ALC_CRING_STATUS_WRITING         0x00000002u
 
 /* ============================================================================
  * Code profiles

@@ -60,6 +60,7 @@ module tb_ctrl;
   alc_cring_cfg_t                       cring_cfg;
   logic           [ALC_SLOT_W-1:0]      cring_prod;
   logic                                 cring_clear;
+  logic                                 cring_writing;
   logic                                 dispatch_hold;
   logic                                 prof_rd_valid;
   logic                                 prof_rd_ready;
@@ -135,6 +136,7 @@ module tb_ctrl;
     .ring_clear_o        (ring_clear),
     .cring_cfg_o         (cring_cfg),
     .cring_prod_i        (cring_prod),
+    .cring_writing_i     (cring_writing),
     .cring_clear_o       (cring_clear),
     .dispatch_hold_o     (dispatch_hold),
     .prof_rd_valid_i     (prof_rd_valid),
@@ -168,6 +170,7 @@ module tb_ctrl;
     .ring_clear_i        (ring_clear),
     .cring_cfg_i         (cring_cfg),
     .cring_prod_o        (cring_prod),
+    .cring_writing_o     (cring_writing),
     .cring_clear_i       (cring_clear),
     .dispatch_hold_i     (dispatch_hold),
     .cwerr_clear_i       (cwerr_clear),

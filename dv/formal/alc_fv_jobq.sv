@@ -78,6 +78,12 @@ module alc_fv_jobq
   logic           [ALC_NUM_RINGS-1:0] ring_clear;
   alc_cring_cfg_t                     cring_cfg;
   logic           [   ALC_SLOT_W-1:0] cring_prod;
+  logic                               cring_writing;
+  logic                               cring_clear;
+
+  // The registers refuse a new completion-ring size while a record write
+  // is outstanding.
+  assign cring_clear = cring_clear_i && (BOUND == 0) && !cring_writing;
   logic                               hold;
   logic                               cwerr_clear;
   alc_irq_event_t                     irq_event;
@@ -121,7 +127,8 @@ module alc_fv_jobq
     .ring_clear_i        (ring_clear),
     .cring_cfg_i         (cring_cfg),
     .cring_prod_o        (cring_prod),
-    .cring_clear_i       (cring_clear_i && (BOUND == 0)),
+    .cring_writing_o     (cring_writing),
+    .cring_clear_i       (cring_clear),
     .dispatch_hold_i     (hold),
     .cwerr_clear_i       (cwerr_clear),
     .irq_event_o         (irq_event),
@@ -1293,7 +1300,7 @@ module alc_fv_jobq
     end else begin
       halted_q      <= halted;
       cring_prod_q  <= cring_prod;
-      cring_clear_q <= cring_clear_i && (BOUND == 0);
+      cring_clear_q <= cring_clear;
     end
   end
 

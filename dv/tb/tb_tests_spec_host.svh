@@ -972,11 +972,77 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
   endtask
 
   // ==========================================================================
+  // Completion ring set-up under a record write
+  // ==========================================================================
+
+  // The completion ring is disabled while a record write waits for its
+  // response. BASE and SIZE must be refused until the response, the record
+  // must land at the old PROD, and SIZE must be taken once the write ends.
+  task test_spec_cring_writing();
+    logic [31:0] data;
+    logic [31:0] prod;
+    logic [31:0] size_mask;
+    int          written;
+    int          waited;
+    program_dvb(0);
+    stop_consumer();
+    size_mask = (32'h1 << env.cring_log2) - 1;
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h0, 32'h2);
+    env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    env.mem.b_lat_min = 3000;
+    env.mem.b_lat_max = 3000;
+    written           = env.cring_region.write_bytes;
+    env.submit(rule_job(0, ALC_ST_BAD_LENGTH), 0);
+    waited = 0;
+    while (env.cring_region.write_bytes == written && waited < 2000) begin
+      env.wait_cycles(16);
+      waited += 16;
+    end
+    if (env.cring_region.write_bytes == written) tb_error("no record write in 2,000 cycles");
+
+    // ring disabled under the write
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h0);
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_SIZE, 32'(env.cring_log2 + 1), 2);
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_BASE_LO, 32'h3FFF_FFF0, 2);
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_BASE_HI, 32'h1, 2);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_SIZE, 32'(env.cring_log2));
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_BASE_LO, env.cring_base[31:0]);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_BASE_HI, 32'(env.cring_base[47:32]));
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h2, 32'h2);
+
+    // write response, record at the old PROD
+    poll(ALC_REG_CRING_BASE + ALC_RING_STATUS, 32'h2, 32'h0, 400, data);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, (prod + 1) & size_mask);
+    if (env.cring_region.write_bytes != written + 16) begin
+      tb_error($sformatf("%0d bytes written to the completion ring, expected 16",
+                         env.cring_region.write_bytes - written));
+    end
+    peek_records();
+    env.mem.b_lat_min = 0;
+    env.mem.b_lat_max = 0;
+
+    // taken once the write has ended
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_SIZE, 32'(env.cring_log2));
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'h0);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_CONS, 32'h0);
+    env.cring_cons = 0;
+    env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h1);
+    restart_consumer();
+    env.submit(rule_job(0), 0);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
   task run(string name);
     case (name)
+      "spec_cring_writing": begin
+        start();
+        test_spec_cring_writing();
+        stop();
+      end
       "spec_host_base_carry": begin
         start();
         test_spec_host_base_carry();
