@@ -2995,6 +2995,30 @@ detailed route when the working time ran out. The next attempt gives the
 hold repair of the slice a margin (HOLD_SLACK_MARGIN of the flow), which
 changes the slice config and so needs the level laid out again.
 
+That second run, with HOLD_SLACK_MARGIN set to 5 ps in
+syn/alc_slice/config.mk, finished in 167 minutes (`make pnr-slice
+PNR_CORES=6`). It routed every net with no router violation and has 59,042
+cells, 495 more than the first, from the extra hold buffers. Setup is met
+at both corners (+35.4 ps WC, +391.0 ps BC) and hold at WC (+56.5 ps), but
+hold misses at BC by 5.1 ps. A timing run on its routed database with the
+extracted parasitics found three failing endpoints, all input pins of the
+alc_siso block (in_meta_i[2] by 5.1 ps, in_meta_i[1] by 0.8 ps and
+in_step_i[17] by 0.04 ps), each driven from a register of alc_core_ctrl.
+The repair after global route met them on estimated wires, and the
+extracted wires of the routed block took more than the margin. This is the
+second attempt on the present RTL, so the miss stands with the first run's
+figures as the best, and that block stays the saved one. The margin was not
+kept, because the saved block was laid out without it.
+
+Both misses sit at input pins of the alc_siso block, whose BC timing model
+asks large hold times at its inputs (116.2 ps at code_i[19]), because the
+registers behind them sit deep in the block's own tree. A fix that does not rest on the wire
+estimate needs a change on one side of that boundary, in alc_siso or in
+the slice around it, and both levels laid out again. Raising the margin
+for every endpoint instead would add hold buffers past the cell limit,
+since the first 5 ps already added 495 cells at 1,453 cells below the
+limit.
+
 Before the ports were registered, the alc_slice block was laid out twice.
 The second of those runs missed at its ports, with 856 registers behind
 disp_valid_i failing setup at WC by up to 100.0 ps and 348 outputs failing
@@ -3190,7 +3214,9 @@ before its flow and removes it afterwards (PNR_SWAP_GB,
 doc/implementation.rst section 2). On the present RTL, with six threads,
 the detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
 simulations and a gate-level run of other work trees, and about 1 GB of
-swap was seen in use at one reading.
+swap was seen in use at one reading. The second run took 96 minutes in
+detailed route and peaked at 22.0 GB, beside unit and top-level test runs
+in its first 25 minutes.
 
 16.17 Abort under DISPATCH_HOLD
 -------------------------------

@@ -117,6 +117,7 @@ repair_design, with no wires and an ideal clock.
 | alc_slice block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-slice` |
 | alc_slice block layout: worst setup and hold slack, WC and BC | setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1) | 0 | `make pnr-slice` |
 | alc_slice block layout: time and peak memory, 6 threads | 214 minutes, 21.8 GB | | `make pnr-slice PNR_CORES=6` |
+| alc_slice block layout, second run with a hold margin of 5 ps, not saved | 59,042 cells, 0 unrouted nets, 0 router DRC violations, setup +35.4 and +391.0 ps, hold +56.5 and -5.1 ps, missed at BC (16.1), 167 minutes, 22.0 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with HOLD_SLACK_MARGIN = 5 |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
@@ -139,7 +140,7 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout not finished: the alc_slice block misses hold at BC by 1.6 ps on one path into the alc_siso block, and the alc_shared block and the top have not been laid out (16.1).
+- Layout not finished: in both runs on the present RTL the alc_slice block misses hold at BC at input pins of the alc_siso block, by 1.6 ps at best, and the alc_shared block and the top have not been laid out (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist without wires or a clock tree (16.2).
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.4).
