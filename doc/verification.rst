@@ -3078,7 +3078,11 @@ six jobs per core) and added alc_shared, alc_shared_disp and alc_skid.
 `make formal-deep`, only the port proofs of alc_jobq (jobq_port bound and
 rings, section 9.2) were run on it. Its other proofs, the alc_dma read path
 unbounded and the alc_jobq proofs at two rings without the ports, were not,
-so their figures in the README belong to the earlier RTL.
+so their figures in the README belong to the earlier RTL. The completion-ring
+refusal added later gives alc_jobq_cmpl an output and keeps the proof
+harness from clearing the completion ring during a record write. The
+jobq, jobq_port and csr proofs of `make formal` passed after it, and the
+port proofs of `make formal-deep` were not run again.
 
 16.7 DMA proofs at reduced limits
 ---------------------------------

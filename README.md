@@ -91,7 +91,12 @@ make lint test elab formal coverage mutants
 ## Results
 
 The figures below were measured on the RTL as committed, except where a
-row names an earlier RTL. Cell counts are from the flow's hierarchical
+row names an earlier RTL. The rows of `make synth`, `make pnr-synth`,
+`make pnr-shared-floorplan`, `make gl-reset` and `make gl-top` were
+measured before alc_shared refused completion-ring BASE and SIZE writes
+during a record write (one status bit and one refusal term in alc_csr and
+alc_jobq_cmpl), and the alc_siso and alc_slice blocks do not contain that
+logic. Cell counts are from the flow's hierarchical
 synthesis to ASAP7 cells. Timing before layout is estimated after OpenROAD's
 repair_design, with no wires and an ideal clock.
 
@@ -122,7 +127,7 @@ repair_design, with no wires and an ideal clock.
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
-| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved on the present RTL in 3,401 s and 1,175 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
+| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 3,401 s and 1,175 s beside a layout run, on the RTL before the completion-ring refusal (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
 | mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77 | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
