@@ -35,6 +35,12 @@ export PDN_TCL           = $(ALC_HOME)/syn/alc_slice/pdn.tcl
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
+# The macro placer keeps 6 um around each RAM while rows are cut only 2 um
+# from it, so that rows run between neighbouring RAMs. Packed halo to halo,
+# the RAM wall along the die edge left a clock buffer of the tree with no
+# row within reach of the legalizer.
+export MACRO_PLACE_HALO = 6 6
+
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
