@@ -1042,15 +1042,15 @@ Exclusions are listed in dv/coverage/exclude.tsv, each with its reason.
 They are limited to recovery arms of state registers that only ever take
 enumerated values.
 
-The results of make coverage on the merged data, on the RTL of commit
-4834baf with the derm and core groups sampled by call, are given below.
+The results of make coverage on the merged data, on the present RTL with
+the derm and core groups sampled by call, are given below.
 
 =============================  =====================
 Measure                        Result
 =============================  =====================
-Source lines                   3,170 of 3,193, 99.3 %
-Branch points                  983 of 996, 98.7 %
-Lines and branches             4,153 of 4,189, 99.1 %
+Source lines                   3,248 of 3,270, 99.3 %
+Branch points                  1,010 of 1,022, 98.8 %
+Lines and branches             4,258 of 4,292, 99.2 %
 Cover points                   25 of 25 hit
 Cover group bins               78 of 78 hit
 =============================  =====================
@@ -3206,6 +3206,12 @@ in detailed route left, and make formal was not run again. The ungrouped 2
 and 4-core builds add about 350 CPU-seconds to make test, and at this load
 the two builds side by side did not shorten make test-top (798 s against
 589 s before).
+
+A later run on the present RTL, with the new top-level tests and the
+completion-ring refusal, took 2,499 s (lint 34 s, test 515 s, elab 77 s,
+formal 415 s, coverage 176 s, mutants 1,282 s) in a fresh clone, beside an
+alc_shared layout run of six threads from placement to global route, which
+slowed the mutant rows most. Its CPU time was not taken.
 
 16.16 Layout memory
 -------------------

@@ -125,7 +125,7 @@ repair_design, with no wires and an ideal clock.
 | alc_slice block layout, second run with a hold margin of 5 ps, not saved | 59,042 cells, 0 unrouted nets, 0 router DRC violations, setup +35.4 and +391.0 ps, hold +56.5 and -5.1 ps, missed at BC (16.1), 167 minutes, 22.0 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with HOLD_SLACK_MARGIN = 5 |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
-| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,240 of 3,263), 98.7% branches (1,007 of 1,020), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
+| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,248 of 3,270), 98.8% branches (1,010 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 3,401 s and 1,175 s beside a layout run, on the RTL before the completion-ring refusal (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
@@ -133,7 +133,7 @@ repair_design, with no wires and an ideal clock.
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | 2,219 s and 176.5 CPU-minutes (lint 37 s, test 701 s, elab 72 s, formal 427 s, coverage 189 s, mutants 793 s), partly beside a proof run, before the port proof of alc_jobq joined make formal (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -159,7 +159,7 @@ run.
 - Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.12).
 - Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.13).
 - Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.14).
-- CI time: `.ci/run` took 2,219 s on 8 cores, above the 1,800 s aim, and 176.5 CPU-minutes, within the 200 CPU-minute aim, in one run partly beside a proof run (16.15).
+- CI time: `.ci/run` took 2,219 s on 8 cores partly beside a proof run and 2,499 s beside a layout run, above the 1,800 s aim, and 176.5 CPU-minutes in the first, within the 200 CPU-minute aim (16.15).
 - Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.16).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.17).
 - Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.18).
