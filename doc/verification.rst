@@ -3036,9 +3036,9 @@ legalizer found no row within reach for one leaf buffer among the RAMs
 packed halo to halo along the die edge. The RAMs now keep 6 um around them
 for placement with rows cut 2 um from them (syn/alc_shared/config.mk), and
 the run with that setting placed the tree, with 956 hold buffers after the
-tree and 1,626 MB at its peak in global route. Its detailed route was not
+tree and 1.6 GB at its peak in global route. Its detailed route was not
 run. On the RTL before the completion-ring refusal, the detailed route of
-the block held 14.0 GB with six threads at a fifth of its first pass,
+the block held 13.3 GB with six threads at a fifth of its first pass,
 when that run was stopped.
 
 16.2 16-core timing only estimated
