@@ -275,7 +275,6 @@ class tb_env;
   task drain_records();
     logic [31:0] prod;
     logic [31:0] status;
-    logic [31:0] words[4];
     drain_lock.get();
     axil.read(ALC_REG_IRQ_STATUS, status);
     if (status != 0) axil.write(ALC_REG_IRQ_STATUS, status);
@@ -283,15 +282,22 @@ class tb_env;
     if (prod[15:0] >= (1 << cring_log2)) begin
       tb_error($sformatf("completion PROD reads %h with %0d entries", prod, 1 << cring_log2));
     end else if (prod[15:0] != cring_cons) begin
-      while (cring_cons != int'(prod[15:0])) begin
-        for (int i = 0; i < 4; i++) words[i] = mem.peek32(cring_base + 16 * cring_cons + 4 * i);
-        sb.check_record(words);
-        cring_cons = (cring_cons + 1) & ((1 << cring_log2) - 1);
-      end
+      check_records(prod[15:0]);
       axil.write(ALC_REG_CRING_BASE + ALC_RING_CONS, 32'(cring_cons));
     end
     drain_lock.put();
   endtask
+
+  // Checks the records from the software index up to prod, without
+  // writing CONS.
+  function void check_records(int prod);
+    logic [31:0] words[4];
+    while (cring_cons != prod) begin
+      for (int i = 0; i < 4; i++) words[i] = mem.peek32(cring_base + 16 * cring_cons + 4 * i);
+      sb.check_record(words);
+      cring_cons = (cring_cons + 1) & ((1 << cring_log2) - 1);
+    end
+  endfunction
 
   task consumer();
     int waited;

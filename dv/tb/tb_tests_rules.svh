@@ -1114,12 +1114,12 @@ class tb_tests_rules extends tb_tests_cov;
     end
   endtask
 
-  task hold_wait_record(tb_job job, int max_cycles, string what);
+  task hold_wait_record(tb_job job, int max_cycles, string what, int step = 256);
     int waited;
     waited = 0;
     while (env.sb.jobs.exists(job.tag) && waited < max_cycles) begin
-      env.wait_cycles(256);
-      waited += 256;
+      env.wait_cycles(step);
+      waited += step;
       env.drain_records();
     end
     if (env.sb.jobs.exists(job.tag)) begin

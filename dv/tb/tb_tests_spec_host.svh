@@ -41,29 +41,8 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
   // block's CONS as it is.
   task peek_records();
     logic [31:0] prod;
-    logic [31:0] words[4];
     env.axil.read(ALC_REG_CRING_BASE + ALC_RING_PROD, prod);
-    while (env.cring_cons != int'(prod[15:0])) begin
-      for (int i = 0; i < 4; i++) begin
-        words[i] = env.mem.peek32(env.cring_base + 16 * env.cring_cons + 4 * i);
-      end
-      env.sb.check_record(words);
-      env.cring_cons = (env.cring_cons + 1) & ((1 << env.cring_log2) - 1);
-    end
-  endtask
-
-  task wait_gone(tb_job job, int max_cycles, string what);
-    int waited;
-    waited = 0;
-    while (env.sb.jobs.exists(job.tag) && waited < max_cycles) begin
-      env.wait_cycles(128);
-      waited += 128;
-      env.drain_records();
-    end
-    if (env.sb.jobs.exists(job.tag)) begin
-      tb_error($sformatf("%s: tag %0h (ring %0d slot %0d) has no record after %0d cycles", what,
-                         job.tag, job.ring, job.slot, max_cycles));
-    end
+    env.check_records(int'(prod[15:0]));
   endtask
 
   // ==========================================================================
@@ -289,7 +268,7 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     if (timeout) job.inject = ALC_ST_TIMEOUT;
     env.axil.write(ALC_REG_WDOG_LIMIT, limit);
     env.submit(job, 0);
-    wait_gone(job, 400_000, $sformatf("WDOG_LIMIT %h", limit));
+    hold_wait_record(job, 400_000, $sformatf("WDOG_LIMIT %h", limit), 128);
     span = env.cring_region.last_write - job.start_cycle;
     if (timeout && span < longint'(limit)) begin
       tb_error($sformatf("WDOG_LIMIT %h: TIMEOUT record written %0d cycles after dispatch",
@@ -488,8 +467,8 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     poll(ALC_REG_IRQ_STATUS, 32'h4, 32'h4, 400, data);
     poll(ring_reg(r, ALC_RING_STATUS), 32'h8, 32'h0, 400, data);
     env.mem.err_read_beat.delete();
-    wait_gone(bad, 20000, what);
-    wait_gone(good, 100000, what);
+    hold_wait_record(bad, 20000, what, 128);
+    hold_wait_record(good, 100000, what, 128);
     env.axil.read_check(ring_reg(r, ALC_RING_CONS), 32'((bad_slot + 1) & size_mask));
     env.axil.read_check(ring_reg(r, ALC_RING_STATUS), 32'h2, 32'hE);
     env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h1);
@@ -522,7 +501,7 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     env.axil.write(ring_reg(r, ALC_RING_CTRL), 32'h1);
     good = rule_job(0);
     env.submit(good, r);
-    wait_gone(good, 100000, $sformatf("%s, then enabled", what));
+    hold_wait_record(good, 100000, $sformatf("%s, then enabled", what), 128);
   endtask
 
   task test_spec_host_halt_abort();
