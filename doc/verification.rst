@@ -1980,9 +1980,9 @@ deep        2 cores, 2 rings  smtbmc bitwuzla  no failure up to depth 48        
 cover       1 core, 2 rings   smtbmc bitwuzla  a record and an abort record           167 s   make formal
 bound       1 core, 1 ring    abc pdr          job bound of 40 cycles proved          70 s    make formal
 prio        1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 3       141 s   make formal
-wrap        2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       30 s    make formal-deep
-rings       1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       477 s   make formal-deep
-prio_cover  1 core, 2 rings   smtbmc bitwuzla  a take from the stale pick at step     287 s   make formal-deep
+wrap        2 cores, 2 rings  smtbmc bitwuzla  fourth record written at step 38       45 s    make formal-deep
+rings       1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2       579 s   make formal-deep
+prio_cover  1 core, 2 rings   smtbmc bitwuzla  a take from the stale pick at step     363 s   make formal-deep
                                                19, a second higher-ring dispatch
                                                ahead of the watched descriptor at
                                                step 114 (depth 120)
@@ -1998,7 +1998,8 @@ The times are wall-clock seconds on the shared 8-core machine. The make
 formal figures are from a full make formal run at a load average of 3 to
 5, in which the jobq tasks ran side by side and the whole jobq proof took
 168 s. The make formal-deep figures are from its three jobq tasks, run two
-at a time at a load average of 4 to 6. In a full make formal run on the RTL
+at a time at the lowest priority beside the detailed route of the alc_shared
+block, which took six of the eight cores. In a full make formal run on the RTL
 before the address beats were streamed, at a load average of 20 to 24, once
 took 483 s, deep 312 s and the whole jobq proof 901 s. The cover task runs
 on the design without cutpoints, and most of its time goes to writing its
@@ -2162,9 +2163,8 @@ cycles. A bound of 128 was proved in 891 s, outside the make targets.
 The port tasks gave the results below. The make formal figures are from one
 run with FORMAL_SERIAL=1, which starts each proof after the one before has
 ended, at a load average of 2 to 13. The make formal-deep figures are from
-one run of its port tasks alone (JOBQ_DEEP_TASKS and DMA_DEEP_PROOFS left
-empty) at a load average of 7 to 9. Both runs were made beside a layout
-run. Each time is the elapsed time that sby gives for the task, which
+one whole make formal-deep run at the lowest priority beside the detailed
+route of the alc_shared block. Both runs were made beside a layout run. Each time is the elapsed time that sby gives for the task, which
 includes the wait for one of the two processes of the proof (19 minutes
 for rings, and most of the time of bound_cover).
 
@@ -2177,13 +2177,13 @@ cover        1 core, 1 ring    smtbmc bitwuzla  a record and an abort record at 
 bound_cover  1 core, 1 ring    smtbmc bitwuzla  a decoded record at step 7, the      214 s   make formal
                                                 watched record written at step 14
                                                 (depth 20)
-bound        1 core, 1 ring    abc pdr          job bound of 112 cycles proved       1175 s  make formal-deep
-rings        1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2     3401 s  make formal-deep
+bound        1 core, 1 ring    abc pdr          job bound of 112 cycles proved       633 s   make formal-deep
+rings        1 core, 2 rings   smtbmc bitwuzla  proved by k-induction of depth 2     1778 s  make formal-deep
 ===========  ================  ===============  ===================================  ======  ================
 
 At two cores and one ring the induction step of the port proof did not end
-within its limit of 5,400 s in the same make formal-deep run, so no port
-proof runs at two cores.
+within its limit of 5,400 s in an earlier make formal-deep run, on the RTL
+before the completion-ring refusal, so no port proof runs at two cores.
 
 In the make formal run, jobq_port took 217 s as a whole and the ten proofs
 1,184 s one after the other. jobq_port is shorter than the two longest
@@ -2360,9 +2360,9 @@ dma_rd_short cover  same                    smtbmc bitwuzla  every cover by step
                                                              2 reads and 2 slots at step 5
 dma_rd_long bmc     2 reads, 2 slots per    smtbmc bitwuzla  no failure up to depth 12             326 s   make formal
                     client, 1 to 16 beats
-dma_rd_short prove  same as dma_rd_short    smtbmc bitwuzla  proved by k-induction of depth 3      384 s   make formal-deep
+dma_rd_short prove  same as dma_rd_short    smtbmc bitwuzla  proved by k-induction of depth 3      575 s   make formal-deep
                     bmc
-dma_rd_long prove   same as dma_rd_long     smtbmc bitwuzla  proved by k-induction of depth 3      373 s   make formal-deep
+dma_rd_long prove   same as dma_rd_long     smtbmc bitwuzla  proved by k-induction of depth 3      481 s   make formal-deep
                     bmc
 ==================  ======================  ===============  ====================================  ======  ================
 
@@ -3080,20 +3080,14 @@ build from 1,406,424 to 1,599,288 cells (`make synth`).
 of the netlist but neither its timing nor its handling of unknown values.
 Unknown values are checked only from X through reset, by `make gl-reset`.
 
-16.6 Longer proofs not run again
---------------------------------
+16.6 Longer proofs outside CI
+-----------------------------
 
-The port registers changed alc_jobq (its in-flight bound grew from two to
-six jobs per core) and added alc_shared, alc_shared_disp and alc_skid.
-`make formal` and the tests of `make test` were run on the present RTL. Of
-`make formal-deep`, only the port proofs of alc_jobq (jobq_port bound and
-rings, section 9.2) were run on it. Its other proofs, the alc_dma read path
-unbounded and the alc_jobq proofs at two rings without the ports, were not,
-so their figures in the README belong to the earlier RTL. The completion-ring
-refusal added later gives alc_jobq_cmpl an output and keeps the proof
-harness from clearing the completion ring during a record write. The
-jobq, jobq_port and csr proofs of `make formal` passed after it, and the
-port proofs of `make formal-deep` were not run again.
+`make formal-deep` passed on the present RTL, with every alc_jobq, jobq_port
+and alc_dma task of sections 9.1, 9.2 and 10 in 4,454 s of proof time. Its
+proofs take between 45 s and 1,778 s each, too long for CI, so CI runs the
+shorter tasks of `make formal` and the Verilator replays instead. The
+two-core port proof is not part of the target (section 16.8).
 
 16.7 DMA proofs at reduced limits
 ---------------------------------
@@ -3104,7 +3098,7 @@ reached in the Verilator replays, which check the same properties and the
 induction invariants as concurrent assertions, and in `make test-dma`. The
 write path is proved unbounded in `make formal`. The read path is proved
 unbounded only in `make formal-deep`, outside CI, because its proofs take
-384 s and 373 s, and CI checks it bounded at depths 12 and 13 (section 10).
+575 s and 481 s, and CI checks it bounded at depths 12 and 13 (section 10).
 
 16.8 Job-queue proofs partial
 -----------------------------
@@ -3114,14 +3108,14 @@ descriptor words, the verdict and the remainder and gcd units freed by
 cutpoints. CI proves it at one ring twice, with the core models at the ports
 of alc_jobq (jobq once) and behind alc_shared_disp, both record buffers and
 a slice model that keeps the dispatch promise (jobq_port once, section 9.2).
-With two rings the first proof takes 477 s and runs in `make formal-deep`,
-outside CI, as does the port proof with two rings (3,401 s). At two cores
+With two rings the first proof takes 579 s and runs in `make formal-deep`,
+outside CI, as does the port proof with two rings (1,778 s). At two cores
 the induction step of the port proof did not end within 5,400 s. The RTL
 assertions of alc_jobq are checked only up to depth 48 without the ports,
 and across the ports only in the Verilator replay. The job cycle bound is
 proved only with fetch and validation abstracted, one core, one ring and
 every wait at most one cycle. It is 40 cycles at the ports of alc_jobq
-(`make formal`) and 112 cycles across the slice ports, a proof of 1,175 s
+(`make formal`) and 112 cycles across the slice ports, a proof of 633 s
 that runs in `make formal-deep` only. The least bound across the ports lies
 between 65 and 112 cycles. Ring priority is proved at one core and two rings
 with the same cutpoints and without the slice ports (`make formal`), so the

@@ -127,8 +127,8 @@ repair_design, with no wires and an ideal clock.
 | alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.3% lines (3,248 of 3,270), 98.8% branches (1,010 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
-| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 3,401 s and 1,175 s beside a layout run, on the RTL before the completion-ring refusal (doc/verification.rst section 9.2) | | `make formal-deep` |
-| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved and reached on the RTL before the port registers, not run since | | `make formal-deep` |
+| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
+| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
 | mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77 | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
@@ -150,7 +150,7 @@ run.
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.4).
 - Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state simulation (16.5).
-- Longer proofs not run again: apart from the port proofs of alc_jobq, `make formal-deep` was last run on the RTL before the port registers (16.6).
+- Longer proofs outside CI: `make formal-deep` passes on the present RTL, but its proofs take up to 1,778 s each and CI does not run it (16.6).
 - DMA proofs at reduced limits: the alc_dma proofs run at two clients and reduced limits (16.7).
 - Job-queue proofs partial: exactly-once completion is proved unbounded at one core, and ring priority at two rings (16.8).
 - Read clients holding data back: eight or more clients holding data back at once can stop the others, and the 16-core runs reach at most five (16.9).
