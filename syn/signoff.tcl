@@ -80,3 +80,20 @@ foreach corner $::env(CORNERS) {
 }
 
 close $report
+
+# ----------------------------------------------------------------------------
+# Worst paths per corner
+# ----------------------------------------------------------------------------
+
+# The ten worst endpoints of each check and the worst path in full are
+# saved with the block, because its routed database is not.
+set paths_path $::env(REPORTS_DIR)/6_paths.rpt
+close [open $paths_path w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 10 \
+      -endpoint_path_count 1 -sort_by_slack -format end >> $paths_path
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
+      -sort_by_slack -fields {slew capacitance fanout} >> $paths_path
+  }
+}
