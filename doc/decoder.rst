@@ -382,9 +382,10 @@ and positive are 0). The record counts the positions that differ.
 8. DVB-RCS reference profile
 ============================
 
-The tests load DVB-RCS as a profile (ETSI EN 301 790, turbo code section).
-Nothing of it is built into the RTL. Its circulation table, indexed by
-``N mod 7`` and the final state of pass 1, is:
+The tests load DVB-RCS as a profile (Interaction channel for satellite
+distribution systems, turbo code section). Nothing of it is built into the
+RTL. Its circulation table, indexed by ``N mod 7`` and the final state of pass
+1, is:
 
 .. list-table:: DVB-RCS circulation table
    :header-rows: 1

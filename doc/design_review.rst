@@ -5,12 +5,11 @@ Allalin-CTC design review record
 1. Method
 =========
 
-The microarchitecture was reviewed before design by reviewers who had only
-the requirements and the plan. Each worked concrete cases through the plan
-step by step and reported only faults that could be shown with a failing
-case. A second review of the same kind followed. Every fault and its fix is
-listed below, with the test or run that covers it. A row whose test does not
-exist yet says so.
+The microarchitecture was reviewed before design from the requirements and the
+plan alone. Concrete cases were worked through the plan step by step, and only
+faults that could be shown with a failing case were reported. A second review
+of the same kind followed. Every fault and its fix is listed below, with the
+test or run that covers it. A row whose test does not exist yet says so.
 
 2. First review
 ===============
@@ -60,7 +59,7 @@ The findings of the first review are listed below.
      - The latency budget assumed the re-encoder off and missed the target with it on (11,934 cycles).
      - serious
      - Pass 1 is accumulated during decoding, pass 2 runs on two read streams after it, and the output is packed as pass 2 reads. Budget 10,862 cycles.
-     - make perf-top, test perf_latency: 10,799 cycles with the re-encoder on
+     - make perf-top, test perf_latency: 10,819 cycles with the re-encoder on
    * - DR-8
      - Validation accepted non-bijective permutations (N = 750 with the N = 752 parameters reaches 598 addresses).
      - serious
@@ -80,7 +79,7 @@ The findings of the first review are listed below.
      - The read-capacity line of the budget was wrong, and four 8-bit replicas need 1.38 beats per clock.
      - minor
      - Budget corrected. The throughput point uses one replica, and the specification states the replica cost.
-     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 989.6 Mbit/s with two replicas and 597.5 Mbit/s with four, where the read port carries 0.84 beats per clock
+     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 988.4 Mbit/s with two replicas and 592.6 Mbit/s with four, where the read port carries 0.83 beats per clock
 
 3. Second review
 ================
@@ -114,7 +113,7 @@ The second review's cases are listed below.
    * - R2-4
      - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
      - serious
-     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,886 cycles at rate 4/5, 10,851 at rate 6/7 and 11,183 at rate 1/3 with W = 64. The margin depends on that shallow buffering, and a deeper loader must be measured again.
+     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,906 cycles at rate 4/5, 10,871 at rate 6/7 and 11,203 at rate 1/3 with W = 64 (make perf-top). The margin depends on that shallow buffering, and a deeper loader must be measured again.
      - make perf-top, tests perf_latency_r45, perf_latency_r67 and perf_latency_w64
    * - R2-5
      - Training window boundaries in the first iteration, the fallback for a missed accuracy target, does not fit two window banks.
@@ -281,7 +280,7 @@ The fault found is listed below.
      - A combinational path crossed the alc_siso block twice. hi_cancel_i reached out_valid_o, which in alc_core formed the pipeline tail and the CRC start, whose hold in alc_core_crc reached hi_hold_i and then in_ready_o. The block constraints allow each feedthrough 776 ps, so the two in series left 324 ps for all the logic of the slice on that path, and the constraint comment named the wrong sources of both inputs.
      - minor
      - The CRC hold now starts the cycle after the pass is started and comes from flops alone. alc_siso has emitted every result by then, so nothing needs holding in that cycle. The constraint comment names the real sources.
-     - make test-core (test crc, bit-exact against the model), and the alc_slice level of make pnr, not yet run
+     - make test-core (test crc, bit-exact against the model), and the alc_slice level of make pnr (make pnr-slice), which meets setup at both corners
 
 
 7. Review of the registered block ports

@@ -1064,7 +1064,7 @@ the last LLR beat.
      - read bursts outstanding, mean
    * - 1
      - 282
-     - 987.4 Mbit/s
+     - 987.0 Mbit/s
      - 0.43
      - 8.2
    * - 2

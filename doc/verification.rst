@@ -732,10 +732,9 @@ to cores 2 and 3. Short jobs on cores 1 and 3 then leave those cores idle
 beside busy cores 0 and 2, and two jobs released from the hold must go to
 cores 1 and 3, and the next two to cores 0 and 1. In the runs so far the
 two released jobs reached their cores two cycles apart. The rule of idle
-cores first and
-the lowest index among equals is the one of the feature list in README.md
-and of the dispatch monitor of tb_ctrl. The interface specification does
-not state it.
+cores first and the lowest index among equals is given in section 5.3 of
+the interface specification and is also kept by the dispatch monitor of
+tb_ctrl.
 
 The three tests pass on the present RTL, run alone as make test-top runs
 them, with the seed and cycle limit of the list and on seeds 1 to 3. On a
@@ -863,7 +862,7 @@ bit-exact.
 4. Corner cases
 ===============
 
-The corner cases that the requirements name are covered by the tests below.
+The corner cases below are covered by the tests beside them.
 
 =============================================  ============================================
 Corner case                                    Test
@@ -1231,14 +1230,14 @@ The earlier run of make formal failed because the jobq proof reached its
 loaded machine the bounded read runs take more than 400 s (dma_rd_short
 494 s and dma_rd_long 467 s in the later run).
 
-make test-top and make mutants were timed in this work tree before and
+make test-top and make mutants were timed in one clone before and
 after TB_JOBS and TB_STOP were added, on the same 8-core machine with
 23 GB. .ci/run was not run, and make test, lint, elab, formal and coverage
 were not timed, so whether the whole run now meets the half-hour aim is not
 known. TEST_JOBS and MUTANTS_JOBS were set to 4, and ccache was set up as
 .ci/run sets it. The machine was shared throughout with a layout run in
 detailed route (OpenROAD with 4 threads and up to 12 GB), a timing run,
-synthesis, proofs and the testbench builds of other work trees. The load
+synthesis, proofs and the testbench builds of other clones. The load
 average, these runs included, was 4 to 24, and the available memory fell
 below 1 GB at times, so every figure is above that of an idle machine and
 the runs before and after the change did not see the same load. CPU time is
@@ -1288,10 +1287,10 @@ also cut their CPU time.
 
 The ungrouped 2 and 4-core builds, the side by side builds of make
 test-top, the tb_ctrl build at -O0 and the builds made on demand under
-TB_STOP were measured in this work tree on the same 8-core machine, before
+TB_STOP were measured in one clone on the same 8-core machine, before
 and after the change. The machine was shared with the alc_slice layout
 (global route during the earlier runs, detailed route during the later
-ones) and with the builds and proofs of other work trees. Every run was
+ones) and with the builds and proofs of other clones. Every run was
 started with nice 19 and with ccache set up as .ci/run sets it. make test
 ran from an empty build folder and compiler cache with TEST_JOBS=2, and the
 CPU time of each of its targets was taken from /usr/bin/time around the
@@ -1320,7 +1319,7 @@ make perf-top             2.6        3.0       102       150
 ==================  =========  =========  ========  ========
 
 Built from an empty cache in a scratch copy, each beside one other build of
-this work tree, the 2-core testbench took 292 CPU-seconds grouped and 460
+the same clone, the 2-core testbench took 292 CPU-seconds grouped and 460
 ungrouped, and the 4-core testbench 311 and 494. The ungrouped builds thus
 add about 350 CPU-seconds to make test. The 2-core testbench of row 74,
 built ungrouped after the unchanged tree had filled the cache, took 42
@@ -2427,7 +2426,9 @@ worst slack per module (setup)                             yes
 worst hold slack per module (BC and WC)                    yes
 =========================================================  =======
 
-The results after repair_design on the present netlists are listed below.
+The results after repair_design on the netlists before the registered block
+ports are listed below. Section 16.14 gives the two-core hold and setup
+figures with the registered block ports.
 The hold target applies to the laid-out design, whose flow repairs hold,
 and is given here for reference.
 
@@ -2938,10 +2939,10 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results on the netlist of the present RTL, with the registered block
-ports, are given below. Each target ran on its own beside a layout run in
-detailed route on the same 8-core machine, so the times are above those of
-an idle machine.
+The results on the netlist with the registered block ports, before the
+completion-ring refusal of BASE and SIZE writes, are given below. Each target
+ran on its own beside a layout run in detailed route on the same 8-core
+machine, so the times are above those of an idle machine.
 
 ==============================  ===========================================  ==============
 Figure                          Result                                       Measured by
@@ -3197,8 +3198,8 @@ mutants are the long targets and run in parallel, so a 2-core machine is
 estimated, not measured, to need about half the CPU time, near 90 minutes.
 
 Before that run, once the mutant builds had been cut (section 7), in a
-work tree on 8 cores beside the alc_slice layout and
-the builds of other work trees, make test took 53.8 CPU-minutes and 1,387 s
+clone on 8 cores beside the alc_slice layout and
+the builds of other clones, make test took 53.8 CPU-minutes and 1,387 s
 from an empty build folder and compiler cache (TEST_JOBS=2, load about 13),
 against 44.1 CPU-minutes and 993 s before the change at a load of about 9.
 make lint took 1.1 CPU-minutes (76 s) and make coverage 9.4 (381 s), one
@@ -3228,7 +3229,7 @@ at 21.7 GB. Each layout level target therefore makes a 16 GB swap file
 before its flow and removes it afterwards (PNR_SWAP_GB,
 doc/implementation.rst section 2). On the present RTL, with six threads,
 the detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
-simulations and a gate-level run of other work trees, and about 1 GB of
+simulations and a gate-level run of other clones, and about 1 GB of
 swap was seen in use at one reading. The second run took 96 minutes in
 detailed route and peaked at 22.0 GB, beside unit and top-level test runs
 in its first 25 minutes.
@@ -3284,7 +3285,7 @@ behaviour, which `make test-top` checks first with dv/tb/rng_check.sv
 16.20 Abort and watchdog in one cycle
 -------------------------------------
 
-Doc/interface.rst section 10 gives ABORTED when a ring abort reaches a job
+Section 10 of doc/interface.rst gives ABORTED when a ring abort reaches a job
 in the cycle its watchdog expires. The expiry cycle cannot be seen at the
 ports, so spec_abort_race sweeps the abort across it cycle by cycle and
 checks one record per job, ABORTED up to one offset and TIMEOUT after it,
@@ -3323,15 +3324,15 @@ doc/units.rst section 6, not by a port event.
 16.24 alc_siso steps during a flush
 -----------------------------------
 
-In_ready_o of alc_siso does not look at its flush, so alc_siso relies on
-alc_core_ctrl never starting a half-iteration before idle_o, which only
-assertions check.
+The in_ready_o output of alc_siso does not look at its flush, so alc_siso
+relies on alc_core_ctrl never starting a half-iteration before idle_o, which
+only assertions check.
 
 16.25 Abort waits for the permutation
 -------------------------------------
 
-Alc_perm is not cancelled with the fetch, so an abort just after a decoder-1
-pass waits up to 12 cycles for a permutation set-up whose result is
+The alc_perm unit is not cancelled with the fetch, so an abort just after a
+decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is
 discarded.
 
 16.26 Priority test timing

@@ -68,6 +68,8 @@ Icarus Verilog. The test command, which CI runs through `.ci/run`, is
 make lint test elab formal coverage mutants
 ```
 
+The make targets are listed below.
+
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verible format check of the RTL, then Verilator `-Wall` and slang on the full, layout and small builds |
@@ -130,10 +132,10 @@ repair_design, with no wires and an ideal clock.
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
 | mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived and proved equivalent, row 64 replaced by row 77 | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass | | `make regress` |
+| seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal (doc/verification.rst 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal (doc/verification.rst section 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
