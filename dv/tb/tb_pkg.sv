@@ -17,9 +17,16 @@ package tb_pkg;
   int unsigned error_count;
   int unsigned error_limit = 1;
   event        error_limit_reached;
-  longint      now_cycle;
   bit          reset_expected;
   bit          verbose;
+
+  // Every stamp reads the cycle count of tb_top, which moves only by a
+  // nonblocking assignment, so all processes of one edge see one number.
+  virtual tb_clk_if clock_if;
+
+  function automatic longint now_cycle();
+    return (clock_if == null) ? 0 : clock_if.cycle;
+  endfunction
 
   // tb_top ends the test on this event, so a design stuck in reset fails
   // at its first error instead of at the cycle watchdog
@@ -29,12 +36,12 @@ package tb_pkg;
   endfunction
 
   function automatic void tb_error(string msg);
-    $display("[%0d] ERROR: %s", now_cycle, msg);
+    $display("[%0d] ERROR: %s", now_cycle(), msg);
     tb_count_error();
   endfunction
 
   function automatic void tb_info(string msg);
-    $display("[%0d] %s", now_cycle, msg);
+    $display("[%0d] %s", now_cycle(), msg);
   endfunction
 
   // bound core monitors, numbered as they start

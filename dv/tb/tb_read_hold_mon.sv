@@ -152,7 +152,7 @@ module tb_read_hold_mon
       histogram[holding]++;
       if (holding > max_holding) begin
         max_holding       = holding;
-        max_holding_cycle = tb_pkg::now_cycle;
+        max_holding_cycle = tb_pkg::now_cycle();
         max_holding_set   = holding_set;
       end
       if (held_slots > max_held_slots) max_held_slots = held_slots;

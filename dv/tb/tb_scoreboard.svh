@@ -75,18 +75,18 @@ class tb_scoreboard;
       tb_error($sformatf("tag %0h started on cores %0d and %0d", tag, job.core, core));
     end
     job.core        = core;
-    job.start_cycle = now_cycle;
+    job.start_cycle = now_cycle();
   endfunction
 
   // load end and decode start of a job's half
   function void half_ready(int unsigned tag);
     if (!mon_enable || !jobs.exists(tag)) return;
-    jobs[tag].ready_cycle = now_cycle;
+    jobs[tag].ready_cycle = now_cycle();
   endfunction
 
   function void half_decoding(int unsigned tag);
     if (!mon_enable || !jobs.exists(tag)) return;
-    jobs[tag].decode_cycle = now_cycle;
+    jobs[tag].decode_cycle = now_cycle();
   endfunction
 
   // Counts the aborts of a decoding half while its successor waits in the
@@ -126,8 +126,8 @@ class tb_scoreboard;
                          tag, half_iter));
       return null;
     end
-    if (job.first_mon < 0) job.first_mon = now_cycle;
-    job.last_mon = now_cycle;
+    if (job.first_mon < 0) job.first_mon = now_cycle();
+    job.last_mon = now_cycle();
     return job;
   endfunction
 
@@ -242,7 +242,7 @@ class tb_scoreboard;
     end
     job = jobs[words[0]];
     jobs.delete(words[0]);
-    job.done_cycle = now_cycle;
+    job.done_cycle = now_cycle();
     if (job.inject == ALC_ST_DESC_READ_ERR) words[0] = '0;
     if (job.may_abort && words[1][7:0] == ALC_ST_ABORTED) job.inject = ALC_ST_ABORTED;
 

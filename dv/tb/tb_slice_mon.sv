@@ -14,22 +14,15 @@ module tb_slice_mon
   input logic         busy_i
 );
 
-  int     slice_id;
-  longint cycle;
+  int slice_id;
 
-  initial begin
-    slice_id = tb_pkg::register_slice($sformatf("%m"));
-    cycle    = 0;
-  end
+  initial slice_id = tb_pkg::register_slice($sformatf("%m"));
 
-  // The count runs from time zero, as the cycle count of tb_top does, so
-  // every slice stamps the same edge with the same number.
   always @(posedge clk_i) begin
     if (rst_ni && tb_pkg::dispatch_probe != null) begin
-      tb_pkg::dispatch_probe.sample(slice_id, cycle, disp_valid_i, disp_ready_i, idle_i, busy_i,
-                                    disp_ctx_i.tag);
+      tb_pkg::dispatch_probe.sample(slice_id, tb_pkg::now_cycle(), disp_valid_i, disp_ready_i,
+                                    idle_i, busy_i, disp_ctx_i.tag);
     end
-    cycle <= cycle + 1;
   end
 
 endmodule

@@ -33,6 +33,7 @@ module tb_top
     clk       = 1'b0;
     cif.rst_n = 1'b1;
     cif.cycle = 0;
+    clock_if  = cif;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
     fork
       #2 cif.rst_n = 1'b0;
@@ -42,7 +43,6 @@ module tb_top
 
   always @(posedge clk) begin
     cif.cycle <= cif.cycle + 1;
-    now_cycle = cif.cycle;
     if (cif.cycle >= max_cycles) begin
       $display("FAIL: watchdog expired after %0d cycles", cif.cycle);
       $fatal(1, "watchdog");
