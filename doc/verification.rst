@@ -1540,7 +1540,7 @@ Row 17 sets quot_q to all ones instead of zero when alc_derm_ctrl takes a
 job. It is waived because it is equivalent, and make mutants-equiv proves it
 on copies under build/mutants/equiv. eqy flattens the original and the
 mutated alc_derm and matches every signal by name except u_ctrl.quot_q. It
-proves 2,300 of the 2,301 partitions. The remaining partition
+proves 2,299 of the 2,300 partitions. The remaining partition
 (u_ctrl.values_step, the term of the multiplication that reads quot_q)
 cannot be proved there, because its equivalence depends on the states the
 divider can reach and eqy treats the matched state_q and step_q as free
@@ -1557,9 +1557,7 @@ unit, which is built with SHARE_TERMS, and leaves the port open on the
 forward and acquisition units. eqy compares the original and the mutated
 alc_siso, with every RTL file read and the RAM wrappers kept as black
 boxes, and leaves the par_o nets unmatched. The proof passes only when eqy
-proves every other partition. make mutants-equiv proved 3,963 partitions
-there in about 5 minutes with two jobs, and both rows in about 8 minutes,
-on the shared machine.
+proves every other partition, 5,169 of them on the present RTL.
 
 Row 64 turns the read enable of the accumulator RAM in alc_derm_sum from
 extract_i && !pass_first_i into extract_i || !pass_first_i, so the RAM also
@@ -1606,12 +1604,45 @@ branch of alc_ram_1r1w. The macro branch, which is taped out, has the same
 read contract (data one cycle after a read, held between reads), which
 make test-ram checks read for read, but row 64 was not proved on it.
 
-make mutants-equiv proved the three rows in about 8 minutes on the shared
-machine. Row 64 took about 3 minutes of that (eqy 73 s, the cover task 9 s
-and the proof 101 s). As a check of the miter, a copy of alc_derm_sum with
-the enable extract_i && pass_first_i was run against the original in a
-bounded run of 8 cycles outside the target, and it failed the read-data
-invariant at cycle 4.
+As a check of the miter, a copy of alc_derm_sum with the enable
+extract_i && pass_first_i was run against the original in a bounded run of
+8 cycles outside the target, and it failed the read-data invariant at
+cycle 4.
+
+make mutants-equiv was run on the present RTL (last changed by the
+completion-ring refusal) with its two eqy jobs, beside two layout runs
+(load average 7 to 12). It passed in 847 s of wall time and 20.1
+CPU-minutes, and no process took more than 1.0 GB (/usr/bin/time). The
+rows ran one after the other, and the two SBY tasks of a row ran side by
+side. The proofs and their wall times are given in the table below.
+
+.. list-table:: make mutants-equiv on the present RTL
+   :header-rows: 1
+
+   * - row
+     - eqy partitions proved
+     - eqy
+     - SBY cover
+     - SBY proof
+     - row time
+   * - 17
+     - 2,299 of 2,300, u_ctrl.values_step open
+     - 196 s
+     - reached at step 15, 4 s
+     - pass (abc pdr), 5 s
+     - 203 s
+   * - 60
+     - 5,169 of 5,169
+     - 401 s
+     - none
+     - none
+     - 401 s
+   * - 64
+     - 366 of 372, the six lane sums open
+     - 110 s
+     - reached at step 4, 15 s
+     - pass (k-induction, smtbmc boolector), 130 s
+     - 241 s
 
 The proof of row 64 is kept in the target as the reason for its
 replacement. The table holds two waived rows, which meets the limit.
