@@ -356,6 +356,14 @@ module tb_dma;
     end
   endfunction
 
+  function automatic void new_cfg(int unsigned lat_min, int unsigned lat_max, bit reorder);
+    cfg            = new();
+    cfg.addr_width = ADDR_WIDTH;
+    cfg.lat_min    = lat_min;
+    cfg.lat_max    = lat_max;
+    cfg.reorder    = reorder;
+  endfunction
+
   task automatic reset_and_start(longint unsigned seed);
     mem = new(cfg, seed);
     for (int c = 0; c < NUM_CLIENTS; c++) begin
@@ -442,11 +450,7 @@ module tb_dma;
   // full bursts at a fixed 200-cycle latency with no backpressure
   task automatic test_throughput();
     real rate;
-    cfg = new();
-    cfg.addr_width = ADDR_WIDTH;
-    cfg.lat_min    = 200;
-    cfg.lat_max    = 200;
-    cfg.reorder    = 1'b0;
+    new_cfg(200, 200, 1'b0);
     reset_and_start(7);
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       clients[c].full_bursts = 1'b1;
@@ -542,11 +546,7 @@ module tb_dma;
                             int unsigned held);
     real base_rate;
     real stall_rate;
-    cfg = new();
-    cfg.addr_width = ADDR_WIDTH;
-    cfg.lat_min    = lat_min;
-    cfg.lat_max    = lat_max;
-    cfg.reorder    = 1'b1;
+    new_cfg(lat_min, lat_max, 1'b1);
     reset_and_start(11 + interval + held);
     for (int c = held; c < NUM_CLIENTS; c++) begin
       clients[c].full_bursts = 1'b1;
@@ -584,11 +584,7 @@ module tb_dma;
     real    rate;
     longint first_beats;
     longint first_cycle;
-    cfg = new();
-    cfg.addr_width = ADDR_WIDTH;
-    cfg.lat_min    = 200;
-    cfg.lat_max    = 200;
-    cfg.reorder    = 1'b0;
+    new_cfg(200, 200, 1'b0);
     reset_and_start(17 + held);
     hold_clients(held);
     wait_held(held);
@@ -641,11 +637,7 @@ module tb_dma;
   task automatic test_late_write();
     real base_rate;
     real late_rate;
-    cfg = new();
-    cfg.addr_width = ADDR_WIDTH;
-    cfg.lat_min    = 20;
-    cfg.lat_max    = 60;
-    cfg.reorder    = 1'b1;
+    new_cfg(20, 60, 1'b1);
     reset_and_start(13);
     for (int c = 1; c < NUM_CLIENTS; c++) begin
       clients[c].wr_req_pct = 100;
@@ -686,12 +678,8 @@ module tb_dma;
     real after_rate;
     longint first_gaps;
     longint first_done;
-    cfg = new();
-    cfg.addr_width = ADDR_WIDTH;
-    cfg.lat_min    = 20;
-    cfg.lat_max    = 60;
-    cfg.reorder    = 1'b1;
-    cfg.wr_gaps    = 1'b1;
+    new_cfg(20, 60, 1'b1);
+    cfg.wr_gaps = 1'b1;
     reset_and_start(19);
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       clients[c].wr_req_pct = 100;
