@@ -58,6 +58,15 @@ def quantize(llr, lsb):
     return np.clip(np.round(llr / lsb), -31, 31).astype(np.int8)
 
 
+def noisy_frames(rng, n, rate, mask, window, frames, ebn0_db):
+    code = float_ref.dvbrcs(n, *alc_model.DVBRCS_PERM[n])
+    model = alc_model.dvbrcs_model(n, mask=mask, iterations=6)
+    model.prof("window", window)
+    info = rng.integers(0, 4, (frames, n)).astype(np.uint8)
+    llr = awgn_llr(rng, code.encode(info), rate_mask(n, rate), ebn0_db)
+    return code, model, info, llr
+
+
 def fixed_decode(model, chan, n):
     out = np.zeros((chan.shape[0], n), dtype=np.uint8)
     for f in range(chan.shape[0]):
@@ -108,12 +117,8 @@ def check_noiseless(rng):
 def check_noisy(rng):
     # single window: only quantization separates the two decoders
     n = 48
-    code = float_ref.dvbrcs(n, *alc_model.DVBRCS_PERM[n])
-    model = alc_model.dvbrcs_model(n, mask=0, iterations=6)
-    model.prof("window", 64)
     frames = 600
-    info = rng.integers(0, 4, (frames, n)).astype(np.uint8)
-    llr = awgn_llr(rng, code.encode(info), rate_mask(n, "1/3"), 1.5)
+    code, model, info, llr = noisy_frames(rng, n, "1/3", 0, 64, frames, 1.5)
     ref = float_ref.Decoder(code).decode(llr, 6)
     fixed = fixed_decode(model, quantize(llr, 0.25), n)
     ref_fe = int((ref != info).any(axis=1).sum())
@@ -127,12 +132,8 @@ def check_noisy(rng):
 
     # windows at N = 752 and rate 4/5
     n = 752
-    code = float_ref.dvbrcs(n, *alc_model.DVBRCS_PERM[n])
-    model = alc_model.dvbrcs_model(n, mask=1, iterations=6)
-    model.prof("window", 64)
     frames = 48
-    info = rng.integers(0, 4, (frames, n)).astype(np.uint8)
-    llr = awgn_llr(rng, code.encode(info), rate_mask(n, "4/5"), 2.8)
+    code, model, info, llr = noisy_frames(rng, n, "4/5", 1, 64, frames, 2.8)
     ref = float_ref.Decoder(code).decode(llr, 6)
     fixed = fixed_decode(model, quantize(llr, 0.5), n)
     ref_ce = int((ref != info).sum())
@@ -142,14 +143,10 @@ def check_noisy(rng):
     check(fixed_ce <= 2 * ref_ce + 40, "N = 752 fixed-point couple errors close to float")
 
     # the float decoder on the windowed schedule tracks the model more closely
-    n = 752
     lsb = 0.375
-    code = float_ref.dvbrcs(n, *alc_model.DVBRCS_PERM[n])
-    model = alc_model.dvbrcs_model(n, mask=2, iterations=6)
-    model.prof("window", 32)
     frames = 64
-    info = rng.integers(0, 4, (frames, n)).astype(np.uint8)
-    chan = quantize(awgn_llr(rng, code.encode(info), rate_mask(n, "6/7"), 3.5), lsb)
+    code, model, info, llr = noisy_frames(rng, n, "6/7", 2, 32, frames, 3.5)
+    chan = quantize(llr, lsb)
     fixed = fixed_decode(model, chan, n)
     windowed = float_ref.Decoder(code, window=32).decode(chan * lsb, 6)
     circular = float_ref.Decoder(code).decode(chan * lsb, 6)
