@@ -207,6 +207,18 @@ module tb_derm;
     $fatal(1);
   endtask
 
+  // end of an aborted or failed job
+  task automatic check_stopped(input string name, input alc_status_e status);
+    if (load_status != status) begin
+      $display("ERROR: %s status %s", name, load_status.name());
+      errors++;
+    end
+    if (pending.size() != 0) begin
+      $display("ERROR: %s done with %0d bursts outstanding", name, pending.size());
+      errors++;
+    end
+  endtask
+
   task automatic run_case(input int n, input int width, input int period,
                           input int unsigned patterns[6], input int reps, input int scale,
                           input int value_mode, input int inject_err, input string name,
@@ -323,14 +335,7 @@ module tb_derm;
     if (!load_done) begin
       hung(name, "never finished");
     end else if (abort_after != 0) begin
-      if (load_status != ALC_ST_ABORTED) begin
-        $display("ERROR: %s status %s", name, load_status.name());
-        errors++;
-      end
-      if (pending.size() != 0) begin
-        $display("ERROR: %s done with %0d bursts outstanding", name, pending.size());
-        errors++;
-      end
+      check_stopped(name, ALC_ST_ABORTED);
       if (requests_after_abort > 1) begin
         $display("ERROR: %s issued %0d reads after the abort", name, requests_after_abort);
         errors++;
@@ -346,14 +351,7 @@ module tb_derm;
       end
       $display("     %s: %0d bursts in flight at the abort", name, outstanding_at_abort);
     end else if (inject_err) begin
-      if (load_status != ALC_ST_LLR_READ_ERR) begin
-        $display("ERROR: %s status %s", name, load_status.name());
-        errors++;
-      end
-      if (pending.size() != 0) begin
-        $display("ERROR: %s done with %0d bursts outstanding", name, pending.size());
-        errors++;
-      end
+      check_stopped(name, ALC_ST_LLR_READ_ERR);
       if (requests_after_err > 1) begin
         $display("ERROR: %s issued %0d reads after the error", name, requests_after_err);
         errors++;
