@@ -21,8 +21,9 @@ A channel value ``x`` of a coded bit ``q`` is a log-likelihood ratio
 ``ln P(q = 0) / P(q = 1)`` in LSB units, so a positive value favours 0.
 Inside a core it has 6 bits and lies in ``-31 .. 31``.
 
-The three LLRs of a couple follow the reference paper (Novel DVB-RCS
-Standard Turbo Code, section "Starting from BCJR algorithm").
+The three LLRs of a couple follow the reference paper (Novel DVB-RCS Standard
+Turbo Code, section "Starting from BCJR algorithm"). They are defined in the
+table below.
 
 .. list-table:: Couple LLRs
    :header-rows: 1

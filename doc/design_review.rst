@@ -69,7 +69,7 @@ The findings of the first review are listed below.
      - The two-core 512-couple layout exceeded about 60,000 cells with small arrays in flops.
      - serious
      - Arrays of 1,024 bits or more sit behind macro-capable wrappers, write staging is shared, and the first synthesis reports cells per unit.
-     - make pnr-synth cell report per unit: 186,549 cells at two cores, 78,204 per slice against 60,000 and 30,141 in the shared units against 25,000, over the budgets and listed as known issues
+     - make pnr-synth cell report per unit: 222,402 cells at two cores, 89,902 and 89,367 in the slices and 43,133 in alc_shared, on the RTL before the completion-ring refusal. A slice stays above 60,000 cells, so alc_siso is laid out as a block of its own (doc/implementation.rst section 2).
    * - DR-10
      - Window boundaries start at zero in the first iteration and may cost accuracy at rate 6/7.
      - open
@@ -167,23 +167,22 @@ was run on its own.
 
 Descriptor fetch and validation. A descriptor taken in cycle T is read from
 its buffer in cycles T+1 to T+3 and reaches validation in T+2 to T+4, and
-nothing is offered before T+5. The address beats therefore come without
-gaps and never overlap the next descriptor, and validation waits for the
-last beat before its verdict. The cases worked were a descriptor rejected on
-entry (read error, aborted ring, bad length, disabled profile), a burst
-captured from memory while beats are read out, a lower ring overtaking a
-waiting descriptor, and a ring stopped, halted by a read error or resized
-while its reads were in flight. In each case the kept bursts of a ring
-arrive in slot order from its consumer index, so the slot taken from that
-index is the slot that was read. At most 2 NUM_CORES + 3 jobs can be open at
-once (the job in validation, the held job, two halves per core and the
-queued record), which the narrowed job counters hold. Since the block ports were
-registered, up to four finished records of each core also wait in the port
-buffers, so up to (2 + 4) NUM_CORES + 3 jobs can be open, which the
-counters, now sized for (2 + 4) NUM_CORES + 8, still hold. With MAX_COUPLES 512 a
-P0 or Q above 1,023 no longer fits the remainder operands, but the range
-check uses the full width and rejects it as BAD_PERMUTATION. No fault was
-found.
+nothing is offered before T+5. The address beats therefore come without gaps
+and never overlap the next descriptor, and validation waits for the last beat
+before its verdict. The cases worked were a descriptor rejected on entry (read
+error, aborted ring, bad length, disabled profile), a burst captured from
+memory while beats are read out, a lower ring overtaking a waiting descriptor,
+and a ring stopped, halted by a read error or resized while its reads were in
+flight. In each case the kept bursts of a ring arrive in slot order from its
+consumer index, so the slot taken from that index is the slot that was read.
+At most 2 NUM_CORES + 3 jobs can be open at once (the job in validation, the
+held job, two halves per core and the queued record), which the narrowed job
+counters hold. Since the block ports were registered, up to four finished
+records of each core also wait in the port buffers, so up to (2 + 4) NUM_CORES
++ 3 jobs can be open, which the counters, now sized for (2 + 4) NUM_CORES + 8,
+still hold. With MAX_COUPLES 512 a P0 or Q above 1,023 no longer fits the
+remainder operands, but the range check uses the full width and rejects it as
+BAD_PERMUTATION. No fault was found.
 
 Completion queue. Records offered in the same cycle by two cores of
 different rings are written one after the other, and each lowers the job

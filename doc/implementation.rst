@@ -42,7 +42,8 @@ the top delays of their own.
 
 The two-core build is laid out in four levels, because one alc_slice at 512
 couples holds over 80,000 cells (make pnr-synth), more than the 60,000 cells
-whose routing fits the memory of one layout run on a 24 GB machine.
+whose routing fits the memory of one layout run on a 24 GB machine. The levels
+are listed below.
 
 .. list-table:: Layout levels
    :header-rows: 1
@@ -80,18 +81,20 @@ slack at WC or BC, or more than 60,000 cells at a level.
 Each level target makes a 16 GB swap file before its flow and removes it
 afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
 alc_slice peaked at 23.1 GB with four threads before its ports were
-registered, and at 21.8 GB with six threads on the present RTL (make
-pnr-slice). A swap file
-that cannot be made stops the level.
+registered (make pnr-slice PNR_CORES=4), and at 21.8 GB with six threads on
+the present RTL (make pnr-slice PNR_CORES=6). A swap file that cannot be
+made stops the level. The flow of every level runs PNR_CORES threads, three
+unless set.
 
 3. Block ports
 ==============
 
 Every port between alc_slice and alc_shared runs from a flop to a flop
-(doc/units.rst section 4), so no logic of one block depends on the timing
-of the other. The ports of a block level are timed from two virtual clocks
-that carry the clock tree latency of the registers on the far side: the
-latest (WC) launches the inputs and the earliest (BC) captures the outputs.
+(doc/units.rst section 4), so no logic of one block depends on the timing of
+the other. The ports of a block level are timed from two virtual clocks that
+carry the clock tree latency of the registers on the far side: the latest (WC)
+launches the inputs and the earliest (BC) captures the outputs. The latencies
+of each level are listed below.
 
 .. list-table:: Port latencies of the levels (ps)
    :header-rows: 1

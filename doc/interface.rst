@@ -48,6 +48,8 @@ The build parameters of alc_top are listed below.
 3.1 Clock, reset and interrupt
 ------------------------------
 
+The clock, reset and interrupt ports are listed below.
+
 .. list-table:: Clock, reset and interrupt
    :header-rows: 1
 
@@ -71,9 +73,10 @@ The build parameters of alc_top are listed below.
 3.2 AXI4-Lite subordinate
 -------------------------
 
-The register port has 32-bit data and a 16-bit byte address. AWPROT and
-ARPROT are ignored, and address bits 1:0 are ignored. WSTRB selects the bytes
-written. The write address and write data may arrive in either order.
+The register port has 32-bit data and a 16-bit byte address. AWPROT and ARPROT
+are ignored, and address bits 1:0 are ignored. WSTRB selects the bytes
+written. The write address and write data may arrive in either order. The
+signals of the port are listed below.
 
 .. list-table:: AXI4-Lite subordinate
    :header-rows: 1
@@ -121,7 +124,7 @@ for core ``c`` (LLR reads and output writes). Every burst is INCR with
 16-byte beats (AxSIZE = 4), 1 to 16 beats long, and never crosses a 4 KB
 boundary. AxCACHE is 4'b0011 and AxPROT is 3'b000. Every write strobe is set.
 At most 16 read bursts and 8 write bursts are outstanding. RREADY and BREADY
-stay high out of reset.
+stay high out of reset. The signals of the port are listed below.
 
 .. list-table:: AXI4 manager
    :header-rows: 1
@@ -571,7 +574,8 @@ one. An accepted write to SIZE, whatever its strobes, sets PROD and CONS to
 5.5 Profiles
 ------------
 
-A profile holds one code. Its registers sit at ``0x1000 + 0x200 p``.
+A profile holds one code. Its registers, listed below, sit at
+``0x1000 + 0x200 p``.
 
 .. list-table:: Profile registers
    :header-rows: 1
@@ -655,7 +659,7 @@ write after the release does not change them.
 =============
 
 A descriptor is 64 bytes, 64-byte aligned, as sixteen little-endian 32-bit
-words.
+words. Its words and fields are listed below.
 
 .. list-table:: Descriptor
    :header-rows: 1
@@ -760,7 +764,8 @@ with zero bits after the last value.
 8. Completion record
 ====================
 
-A record is 16 bytes, four little-endian 32-bit words.
+A record is 16 bytes, four little-endian 32-bit words. Its fields are listed
+below.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -1041,10 +1046,10 @@ The outcomes where requests meet on one resource are listed below.
 
 A core decodes one job at a time while its other half loads or drains. At
 N = 752, eight iterations, W = 32 and a 64-couple prologue, a job occupies
-its core for about 12,960 cycles (perf_tput completes 48 jobs on 16 cores in
-38,776 cycles). Each replica adds its own LLR read beats,
-so four 8-bit replicas at rate 1/3 need more read bandwidth than the
-128-bit port carries, and throughput then falls in proportion to the read
+its core for about 12,960 cycles, two first half-iterations of 866 cycles
+and fourteen later ones of 802 (make test-core). Each replica adds its own LLR
+read beats, so four 8-bit replicas at rate 1/3 need more read bandwidth than
+the 128-bit port carries, and throughput then falls in proportion to the read
 beats per job.
 
 The throughput at this point was measured with 8-bit LLRs at rate 1/3, early
@@ -1052,7 +1057,10 @@ stop off, a 200-cycle memory latency and 16 cores, by ``make perf-top``
 (tests perf_tput, perf_tput_rep2 and perf_tput_rep4). The results for one,
 two and four replicas are listed below. Throughput counts the jobs completed
 after the first 16 records, and the read port figures run from that point to
-the last LLR beat.
+the last LLR beat. The throughput was measured on the RTL before
+alc_shared_disp and the completion-ring refusal. The read port figures are
+from an earlier run, before the block ports were registered, and have not
+been measured since.
 
 .. list-table:: Throughput by replica count
    :header-rows: 1

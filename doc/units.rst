@@ -95,7 +95,7 @@ one in alc_slice, and its write responses pass one flop in each module.
 Every request, beat and write response of a slice therefore crosses two
 registers between alc_dma and alc_derm or alc_out. The rules of this
 section apply at the ports of alc_dma, where the client of a slice is its
-buffer in alc_shared.
+buffer in alc_shared. The signals of a read client port are listed below.
 
 .. list-table:: Read client port (per client)
    :header-rows: 1
@@ -170,20 +170,20 @@ beats again. Eight clients that hold data back at the same time, which only
 builds of more than eight clients allow, stop every other client.
 
 The block's own clients keep the rule at all times. alc_jobq never has more
-than four bursts in flight and takes every beat as it arrives. alc_derm
-never has more than four bursts in flight at its own port, and it leaves a
-beat untaken only while it unpacks the beats it already holds. A burst of a
-slice enters flight at alc_dma later than at alc_derm, because its request
-crosses both request buffers first, and it leaves flight at alc_dma
-earlier, because the buffer in alc_shared takes its last beat before
-alc_derm does. A slice therefore never has more bursts in flight at alc_dma
-than alc_derm has at its own port, and the buffers cannot break the rule.
-They delay the hold instead. A slice leaves a beat untaken at alc_dma only
-after alc_derm has stopped taking beats and the four beat registers between
-them are full. While alc_derm takes every beat, the buffers pass one beat
-per clock. These statements follow from the RTL and have not been measured
-with the buffers in place. The assertion a_hold_rule checks the rule in
-every simulation that contains alc_dma.
+than four bursts in flight and takes every beat as it arrives. alc_derm never
+has more than four bursts in flight at its own port, and it leaves a beat
+untaken only while it unpacks the beats it already holds. A burst of a slice
+enters flight at alc_dma later than at alc_derm, because its request crosses
+both request buffers first, and it leaves flight at alc_dma earlier, because
+the buffer in alc_shared takes its last beat before alc_derm does. A slice
+therefore never has more bursts in flight at alc_dma than alc_derm has at its
+own port, and the buffers cannot break the rule. They delay the hold instead.
+A slice leaves a beat untaken at alc_dma only after alc_derm has stopped
+taking beats and the four beat registers between them are full. While alc_derm
+takes every beat, the buffers pass one beat per clock. These statements follow
+from the RTL and have not been measured with the buffers in place. The
+assertion a_hold_rule checks the rule in every simulation that contains
+alc_dma. The signals of a write client port are listed below.
 
 .. list-table:: Write client port (per client)
    :header-rows: 1
@@ -225,6 +225,8 @@ of alc_dma. This follows from the RTL and has not been measured.
 
 3. alc_csr and alc_jobq
 =======================
+
+The links from alc_csr to alc_jobq are listed below.
 
 .. list-table:: alc_csr towards alc_jobq
    :header-rows: 1
@@ -516,8 +518,8 @@ the receiving unit when nothing waits.
 
 The address fields of disp_ctx_i carry bits 4 to ADDR_WIDTH - 1 of the
 descriptor's addresses, and their other bits are zero. disp_ctx_i is defined
-only in a cycle with disp_valid_i, and it can be unknown after reset. Validation rejects
-every job that uses an address outside that range.
+only in a cycle with disp_valid_i, and it can be unknown after reset.
+Validation rejects every job that uses an address outside that range.
 
 alc_core stores the context of a half without the address bits below bit 4
 and without the bits of n_couples, P0 and Q0 to Q3 that MAX_COUPLES leaves
@@ -558,6 +560,8 @@ half is not FREE.
 5.1 Loading (towards alc_derm)
 ------------------------------
 
+The load port is listed below.
+
 .. list-table:: alc_core load port
    :header-rows: 1
 
@@ -579,6 +583,8 @@ half is not FREE.
 
 5.2 Half state and abort
 ------------------------
+
+The state and abort ports are listed below.
 
 .. list-table:: alc_core state and abort ports
    :header-rows: 1
@@ -611,6 +617,8 @@ half-iterations.
 5.3 Decision writes (towards alc_enc_acc)
 -----------------------------------------
 
+The decision-write port is listed below.
+
 .. list-table:: alc_core decision-write port
    :header-rows: 1
 
@@ -641,6 +649,8 @@ before the CRC verdict. An aborted job sends no hi_end_o.
 5.4 Draining (towards alc_enc and alc_out)
 ------------------------------------------
 
+The drain port is listed below.
+
 .. list-table:: alc_core drain port
    :header-rows: 1
 
@@ -670,7 +680,7 @@ before the CRC verdict. An aborted job sends no hi_end_o.
 -------------------
 
 alc_core drives these for the testbench's bound monitor. Nothing in the
-design reads them.
+design reads them. The monitor outputs are listed below.
 
 .. list-table:: alc_core monitor outputs
    :header-rows: 1
@@ -686,6 +696,8 @@ design reads them.
 
 6. alc_siso and alc_core
 ========================
+
+The ports of alc_siso are listed below.
 
 .. list-table:: alc_siso ports
    :header-rows: 1
@@ -808,6 +820,8 @@ alc_core and alc_enc.
 
 8. alc_perm
 ===========
+
+The ports of alc_perm are listed below.
 
 .. list-table:: alc_perm ports
    :header-rows: 1

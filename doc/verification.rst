@@ -79,7 +79,7 @@ codes and the mode and stream values that rtl/alc_pkg.sv gives. A C program
 values from the header, and any difference fails the target. The fields
 inside registers (CONFIG, IRQ, ring CTRL and STATUS, profile CODE and the
 like) are decoded in alc_csr and are not in the package, so they are not
-compared.
+compared. The test targets are listed below.
 
 =================  ===================================================  ==========================
 Target             Tests                                                Build
@@ -167,29 +167,27 @@ that does not hold has a request refused.
 
 The four 16-core tests gave the figures below with +READ_HOLD, on the seeds
 and limits of dv/tb/tests.list (make perf-top TB_PLUSARGS=+READ_HOLD and
-make test-top-full TB_PLUSARGS=+READ_HOLD). The cycles run from the release
-of reset to the end of the test.
+make test-top-full TB_PLUSARGS=+READ_HOLD). They were measured on the RTL
+before alc_shared_disp and the completion-ring refusal, and the three
+throughput runs were recorded together.
 
-===============  ========  ===========  ===============================  ===========  ========
-Test             Cycles    Most         Cycles with 0, 1, 2, ...         Slots and    Longest
-                           holding      clients holding                  reads held   hold
-===============  ========  ===========  ===============================  ===========  ========
-perf_tput        61,876    3            50,092, 9,919, 1,863, 2          8 and 7      3
-perf_tput_rep2   67,383    3            44,774, 18,963, 3,640, 6         8 and 7      3
-perf_tput_rep4   104,628   3            61,450, 36,407, 6,756, 15        8 and 7      3
-full             44,849    5            39,034, 2,450, 2,408, 803,       18 and 10    15
-                                        142, 12
-===============  ========  ===========  ===============================  ===========  ========
+===========================  ===========  =================
+Test                         Most         Slots and reads
+                             holding      held
+===========================  ===========  =================
+perf_tput, perf_tput_rep2,   2            8 and 6
+perf_tput_rep4
+full                         5            15 and 10
+===========================  ===========  =================
 
 Slots and reads are the most that the holding clients held in one cycle, of
-32 slots and 16 reads. The longest hold is the most cycles that one client
-left one beat untaken. In every run all 16 alc_derm clients held data back
-at some time, alc_jobq never did, and no holding client had more than four
-bursts in flight. The holding clients never held every slot or every read,
-and the 32 slots were never all busy, so no request was refused for want of
-a slot. The throughput runs never left the other clients fewer than 16
-slots. In full, five clients held 18 slots in two single cycles, which left
-the others 14. The slot check found no difference in any of the four runs.
+32 slots and 16 reads. Five clients held data back at once in 1 of the
+44,587 cycles of full, counted from the release of reset to the end of the
+test. The holding clients never held every slot or every read, and the 32
+slots were never all busy, so no request was refused for want of a slot.
+alc_jobq never held data back. The number of cycles with each count of
+holding clients and the longest hold of one client were not recorded in
+that run and have not been measured on the present RTL.
 
 The monitor sees the hold at the client ports in the cycle it happens. The
 fetch arbiter of alc_dma_rd sees rd_ready_o one cycle later, which the
@@ -651,17 +649,17 @@ limit written at half the decode of a job whose count was held at 0 lets
 it finish, and 0 written at a quarter of the decode holds the count below
 a limit that the job's whole time exceeds.
 
-spec_abort_race runs one job at a time on ring 1 with a fixed memory
-latency and the consumer held off, finds the cycle of its record write and
-then writes CTRL.ABORT at offsets from 200 cycles before it (300 against
-the watchdog) to 20 after, in steps of 10 and then in every cycle of the
-step where the outcome turns. The same sweep runs against a job that the
-watchdog ends during decode. Every round must give one record, ABORTED up
-to one offset and the job's own record (OK or TIMEOUT) from there on,
-ABORT_DONE, a disabled ring and CONS at PROD. With the seed of the list the outcome turned 9
-cycles before the record write and 25 cycles before the TIMEOUT record
-write. Which cycle meets the watchdog expiry exactly cannot be told at the
-ports, so the tie itself is not checked.
+spec_abort_race runs one job at a time on ring 1 with a fixed memory latency
+and the consumer held off, finds the cycle of its record write and then writes
+CTRL.ABORT at offsets from 200 cycles before it (300 against the watchdog) to
+20 after, in steps of 10 and then in every cycle of the step where the outcome
+turns. The same sweep runs against a job that the watchdog ends during decode.
+Every round must give one record, ABORTED up to one offset and the job's own
+record (OK or TIMEOUT) from there on, ABORT_DONE, a disabled ring and CONS at
+PROD. With the seed of the list the outcome turned 9 cycles before the record
+write and 25 cycles before the TIMEOUT record write. Which cycle meets the
+watchdog expiry exactly cannot be told at the ports, so the tie itself is not
+checked.
 
 On copies of spec_record_stop and spec_out_layout whose CRC took B before
 A and whose decision image swapped A and B, both tests failed against the
@@ -846,7 +844,7 @@ edge. abort_window_crc runs X in CRC mode with a CRC that never passes, so
 its aborts also meet the CRC passes and the final check. Each test makes
 541 runs in about 9 s at 512 couples.
 
-On the RTL of commit 5fa0035, from before the two fixes of section 12, both
+On the RTL from just before the two fixes of section 12, both
 tests fail with the present testbench. With every assertion left running,
 a_start_engine_idle failed at offsets 0 to 2 after the last extrinsic write
 of half-iterations 1, 2 and 4 (a half started while alc_siso flushed), and
@@ -1299,7 +1297,7 @@ and 7 to 15 (median 13) during the later one. The targets whose builds did
 not change took up to 46 % more CPU time in the later run (test-top-full
 14 %), so the later figures are above those of an equal load. The verdict
 lines, cycle counts and performance figures of every target were the same
-in both runs.
+in both runs. The CPU time and elapsed time of each target are listed below.
 
 ==================  =========  =========  ========  ========
 Target              CPU (min)  CPU (min)  Time (s)  Time (s)
@@ -1337,7 +1335,7 @@ at once (-j 2, load 7 to 13), the later one one row at a time (-j 1, load
 a row is that of the make in its copy, and its time is the one run.sh
 reported. Every row was killed in both runs. Rows 74 and 78 were killed
 by the same test in both, and the earlier run did not record the test that
-killed row 52.
+killed row 52. The eleven rows are listed below.
 
 =====  ============  =========  =========  ========  ========  ==================
 Row    Target        CPU (s)    CPU (s)    Time (s)  Time (s)  Killed by
@@ -1858,23 +1856,22 @@ reset. The check fired at cycle 0 in 16 of the 41 tests of the list when
 it was measured, while the units still held their random initial state, so
 the kill rests on the seeds of those tests.
 
-Row 79 was chosen rather than drawn, because draw.sh applies no operator
-to a single | and so never offers the line. It drops disp_sent_q from the
-hold-off of alc_shared_disp, so a core is held back from the pick for one
-cycle after a send instead of two, and alc_jobq can pick it again on the
-stale copy of disp_ready_o. The row was run alone with
-bash dv/mutants/run.sh -j 1 79 beside a layout run. The baseline of
-test-top on an unchanged copy passed its 67 tests and the stream check. On
-the mutated copy smoke passed, and noiseless (2 cores) failed at time
-24,285 (testbench cycle 2,428), where a job reached slice 1 while its
-disp_ready_o was low. a_slice_disp_promised stopped the run. Run again with a higher error limit, the same test shows
+Row 79 was chosen rather than drawn, because draw.sh applies no operator to a
+single | and so never offers the line. It drops disp_sent_q from the hold-off
+of alc_shared_disp, so a core is held back from the pick for one cycle after a
+send instead of two, and alc_jobq can pick it again on the stale copy of
+disp_ready_o. The row was run alone with bash dv/mutants/run.sh -j 1 79 beside
+a layout run. The baseline of test-top on an unchanged copy passed its 67
+tests and the stream check. On the mutated copy smoke passed, and noiseless (2
+cores) failed at time 24,285 (testbench cycle 2,428), where a job reached
+slice 1 while its disp_ready_o was low. a_slice_disp_promised stopped the run.
+Run again with a higher error limit, the same test shows
 a_shared_disp_port_ready failing in the same cycle and a_slice_disp_taken
 failing from the next cycle on. a_shared_disp_pending and
 a_shared_disp_back_to_back do not fire, because the slice's ready had been
 seen low between the two sends. Once the dispatch ports had moved out of
-alc_shared, rows 58 and 59 were run again with
-bash dv/mutants/run.sh -j 1 58 59, and both were killed in smoke (145 s
-and 393 s).
+alc_shared, rows 58 and 59 were run again with bash dv/mutants/run.sh -j 1 58
+59, and both were killed in smoke (145 s and 393 s).
 
 9. Job-queue proofs
 ===================
@@ -1888,11 +1885,11 @@ that every passed descriptor gets exactly one record.
 
 The record proofs free the descriptor words, the validation verdict and the
 remainder and gcd units with cutpoints. The descriptor words are the first
-beat held for the offer and the address beats streamed after the take. Memory can return any descriptor and
-profile, so this only adds behaviour, and the ring, slot and handshake paths
-stay exact. A ring resize restarts the slots of a ring while its older jobs
-are still in flight, so the same ring and slot can be open up to 13 times at
-one core. The counts are sized for that.
+beat held for the offer and the address beats streamed after the take. Memory
+can return any descriptor and profile, so this only adds behaviour, and the
+ring, slot and handshake paths stay exact. A ring resize restarts the slots of
+a ring while its older jobs are still in flight, so the same ring and slot can
+be open up to 13 times at one core. The counts are sized for that.
 
 The unbounded proof rests on the census invariants in the table below. They
 are asserted in the harness, so the Verilator replay checks them on all
@@ -2142,8 +2139,9 @@ record buffers are alc_skid instances one bit wider than those of the
 design.
 
 The slice model asserts the promise as the slice sees it. These checks and
-those of alc_shared_disp and alc_skid are proved in the once and rings
-tasks. The bound tasks keep the job bound alone.
+those of alc_shared_disp and alc_skid are proved in the once and rings tasks.
+The bound tasks keep the job bound alone. The assertions of the slice model
+are listed below.
 
 =====================  =========================================================
 Assertion              Property
@@ -2192,11 +2190,12 @@ cycles. A bound of 128 was proved in 891 s, outside the make targets.
 
 The port tasks gave the results below. The make formal figures are from one
 run with FORMAL_SERIAL=1, which starts each proof after the one before has
-ended, at a load average of 2 to 13. The make formal-deep figures are from
-one whole make formal-deep run at the lowest priority beside the detailed
-route of the alc_shared block. Both runs were made beside a layout run. Each time is the elapsed time that sby gives for the task, which
-includes the wait for one of the two processes of the proof (19 minutes
-for rings, and most of the time of bound_cover).
+ended, at a load average of 2 to 13. The make formal-deep figures are from one
+whole make formal-deep run at the lowest priority beside the detailed route of
+the alc_shared block. Both runs were made beside a layout run. Each time is
+the elapsed time that sby gives for the task, which includes the wait for one
+of the two processes of the proof (19 minutes for rings, and most of the time
+of bound_cover).
 
 ===========  ================  ===============  ===================================  ======  ================
 Task         Size              Engine           Result                               Time    Target
@@ -2566,13 +2565,12 @@ tb_derm, tb_encout     the size of every tb_derm case and the channel error coun
 =====================  ===========================================================
 
 The first runs of tb_siso on seeds 1001 and 1002 showed two faults of the
-testbench, which its fixed seed never reached. Its model bench could draw a size that
-is a multiple of the trellis period 7, which has no circulation row, and the
-watchdog of a bench that had finished still ran while the other bench
+testbench, which its fixed seed never reached. Its model bench could draw a
+size that is a multiple of the trellis period 7, which has no circulation row,
+and the watchdog of a bench that had finished still ran while the other bench
 decoded. Both were corrected before the runs below. A replica stream of no
-beats (a mask that transmits nothing) made the top-level scoreboard compare
-an AXI ID that no read carried, and it was corrected after the first
-sweep.
+beats (a mask that transmits nothing) made the top-level scoreboard compare an
+AXI ID that no read carried, and it was corrected after the first sweep.
 
 Every failing seed is kept as a named seed case. The top-level cases are
 entries of dv/tb/tests.list named NAME_seedN, which run the sequence NAME.
@@ -2587,7 +2585,7 @@ own it keeps its seed but draws other jobs and core lengths, so it no
 longer replays it. The cases are listed below.
 
 =====================  ===========  ==============================================
-Case                   Target       Result on the RTL of commit 06ca802
+Case                   Target       Result on the RTL of the first sweeps
 =====================  ===========  ==============================================
 random_seed1022        test-top     passes with the scoreboard corrected
 random_seed1084        test-top     passes with the scoreboard corrected
@@ -2598,7 +2596,7 @@ abort_seed1062         test-core    a_perm_cfg_reduce failed in the alc_perm of
 abort_seed1063         test-core    a_start_engine_idle failed in alc_core_ctrl,
                                     passes with the fix below
 abort_seed1042         test-core    passes, but a_start_engine_idle fails on
-                                    the RTL of commit 5fa0035 (fixed below)
+                                    the RTL just before the fixes below
 prio_seed1079          test-ctrl    passes with the test corrected
 =====================  ===========  ==============================================
 
@@ -2638,24 +2636,27 @@ ahead of it was never reached.
 
 Both tb_core failures were faults of alc_core_ctrl. In abort_seed1062 the
 abort came just after the decoder 1 pass had started the permutation for
-decoder 2. The decode pointer correctly waited for the 12-cycle reduction, but the aborted half was
-drained and freed within 5 cycles and took a new job, whose context then
-replaced the one under reduction. Dispatch into the half that the decode
-pointer still holds is now refused until the engine is idle. In
-abort_seed1063 the abort came after the SISO had sent its last result, when
+decoder 2. The decode pointer correctly waited for the 12-cycle reduction, but
+the aborted half was drained and freed within 5 cycles and took a new job,
+whose context then replaced the one under reduction. Dispatch into the half
+that the decode pointer still holds is now refused until the engine is idle.
+In abort_seed1063 the abort came after the SISO had sent its last result, when
 the SISO and the fetch were idle. Both raise their flush flags only in the
 cycle after the cancel, so the pointer moved on in the cancel cycle and the
-READY half started while the SISO flushed. The SISO must accept no step
-during a flush, because it discards the forward results of such a step.
-The cancel cycle no longer counts as idle. On the RTL of commit 5fa0035 the
-second fault no longer shows at seed 1063, so seed 1042, which still shows
+READY half started while the SISO flushed. The SISO must accept no step during
+a flush, because it discards the forward results of such a step. The cancel
+cycle no longer counts as idle. On the RTL just before the fixes, which
+already held the registered step input of alc_siso and the stream-end check,
+the second fault no longer shows at seed 1063, so seed 1042, which still shows
 it there, was added as abort_seed1042. With the fix, seeds 1000 to 1200 of
 tb_core abort at 512 couples pass, against 193 of 201 before it. core
 abort_window and abort_window_crc (section 3) now aim at both windows with
 fixed offsets.
 
-The sweeps were run with make regress REGRESS_JOBS=3 on the RTL of commit
-06ca802, on the shared 8-core machine beside a layout run. The first ran
+The first sweeps were run with make regress REGRESS_JOBS=3 on the RTL
+before the registered step input of alc_siso, the stream-end check and the
+abort fixes of alc_core_ctrl, on the shared 8-core machine beside a layout
+run. The first ran
 with the scoreboard before its correction, and its four top-level failures
 are the four top-level seed cases. Both results are given below.
 
@@ -2666,22 +2667,22 @@ seeds 1001 to 1100, first       2,032 s    regress: 2900 runs, 2893 passed, 7 fa
 seeds 1001 to 1100, second      1,238 s    regress: 2900 runs, 2897 passed, 3 failed
                                            (abort_seed1062, abort_seed1063 and
                                            prio_seed1079)
-seeds 1001 to 1100, RTL of      1,145 s    regress: 2900 runs, 2886 passed, 14 failed
-commit 7a8655f                             (all ctrl profswap, see below)
-seeds 1001 to 1100, RTL of      1,911 s    regress: 2900 runs, 2900 passed, 0 failed
-commit 0054a79, REGRESS_JOBS=2
-seeds 1001 to 1100, RTL of      3,204 s    regress: 3000 runs, 3000 passed, 0 failed
-commit b0ece9a, REGRESS_JOBS=2
+seeds 1001 to 1100, third       1,145 s    regress: 2900 runs, 2886 passed, 14 failed
+                                           (all ctrl profswap, see below)
+seeds 1001 to 1100, fourth,     1,911 s    regress: 2900 runs, 2900 passed, 0 failed
+REGRESS_JOBS=2
+seeds 1001 to 1100, fifth,      3,204 s    regress: 3000 runs, 3000 passed, 0 failed
+REGRESS_JOBS=2
 ==============================  =========  ============================================
 
-The first two sweeps ran on the RTL of commit 06ca802. The third ran with
-make regress REGRESS_JOBS=3 on the RTL of commit 7a8655f, which holds the
-abort fixes of alc_core_ctrl, the registered step input of alc_siso and the
-stream-end check, beside the last step of a layout run. The second sweep passed every seed of every top-level test, tb_siso,
-tb_perm, tb_dma, tb_derm and tb_encout, and every tb_core and tb_ctrl test
-but abort at 512 couples (98 of 100) and prio (99 of 100). The sweep times
-include the builds. make test-top passed all 45 of its tests with the four
-top-level seed cases in the list (289 s). test-top-full, perf-top,
+The first two sweeps ran on that RTL. The third ran with make regress
+REGRESS_JOBS=3 on the RTL that adds the abort fixes of alc_core_ctrl, the
+registered step input of alc_siso and the stream-end check, beside the last
+step of a layout run. The second sweep passed every seed of every top-level
+test, tb_siso, tb_perm, tb_dma, tb_derm and tb_encout, and every tb_core and
+tb_ctrl test but abort at 512 couples (98 of 100) and prio (99 of 100). The
+sweep times include the builds. make test-top passed all 45 of its tests with
+the four top-level seed cases in the list (289 s). test-top-full, perf-top,
 test-model, test-ram, coverage and mutants were not run on these changes.
 
 Once validation checked the end of every used stream, which adds about 24
@@ -2691,24 +2692,25 @@ cores take the old profile. The disable now waits for the tenth reference
 of the first batch, which fills the second wait place, and is written while
 that job still copies the tables. The test also requires that reference to
 be held at the disable, a table write to be refused with SLVERR, and both
-waiting jobs to keep the old profile. On the RTL of commit 7a8655f profswap
+waiting jobs to keep the old profile. On the RTL of the third sweep profswap
 passed on seeds 1000 to 1200 and make test-ctrl passed. On a copy of the
 RTL whose table lock ignored references, the new refusal check failed in
 the first phase beside the older one of the second. The third sweep passed
 every other run.
 
-The fourth sweep ran on the RTL of commit 0054a79, which registers the
-decode and drain views of alc_core_ctrl, with the corrected profswap and
+The fourth sweep ran on the RTL that also registers the decode and drain
+views of alc_core_ctrl, with the corrected profswap and
 with the unit builds split from their fixed-seed runs, beside a layout run.
 Every run passed. It did not yet hold ctrl addrend, which the sweep lists
 since, nor tb_core abort_window and abort_window_crc, whose sweeps are fixed
 windows and need no seeds.
 
-The fifth sweep ran on the RTL of commit b0ece9a, in which every port of
-alc_slice is registered (alc_skid on the handshake ports) and alc_csr,
-alc_jobq, alc_dma and the reset synchronizer are gathered into alc_shared
-with registered ports towards the slices. The testbenches were those of
-commit 2120e0f, and a layout run shared the machine. The sweep held all 30
+The fifth sweep ran on the RTL in which every port of alc_slice is
+registered (alc_skid on the handshake ports) and alc_csr, alc_jobq, alc_dma
+and the reset synchronizer are gathered into alc_shared with registered
+ports towards the slices, before alc_shared_disp and the completion-ring
+refusal. The testbenches already held the three top-level tests named
+below, and a layout run shared the machine. The sweep held all 30
 tests of the table, ctrl addrend included, and every run passed. The
 builds took 674 s of the 3,204 s and the runs 2,530 s. The top-level tests
 spec_cring_backlog, spec_backlog_cut and spec_idle_first, added with that
@@ -2796,16 +2798,16 @@ What it does not guarantee:
   as the stream check below shows.
 
 make test-top builds and runs dv/tb/rng_check.sv before its tests, under
-tb/rng of the build folder. The check has a test process A that draws two values per step
-and makes NW driver accesses per step (each with a fork and a nonblocking
-assignment), and a memory loop B that draws NB values per cycle. Every case
-starts A as a new process, as a separate run would, and the check runs NB 1
-and 3 with NW 1 and 2 on seeds 5 and 6. It prints PASS: rng_check when the
-twelve draws of A and the first eight draws of B are the same for all four
-pairs of a seed, when they differ between the seeds, and when A's draws
-differ between NW 1 and 2 once the driver leaves out its save and restore.
-The last case shows that the comparison can see a change in A's draws. A
-failing check fails make test-top after every test has run.
+tb/rng of the build folder. The check has a test process A that draws two
+values per step and makes NW driver accesses per step (each with a fork and a
+nonblocking assignment), and a memory loop B that draws NB values per cycle.
+Every case starts A as a new process, as a separate run would, and the check
+runs NB 1 and 3 with NW 1 and 2 on seeds 5 and 6. It prints PASS: rng_check
+when the twelve draws of A and the first eight draws of B are the same for all
+four pairs of a seed, when they differ between the seeds, and when A's draws
+differ between NW 1 and 2 once the driver leaves out its save and restore. The
+last case shows that the comparison can see a change in A's draws. A failing
+check fails make test-top after every test has run.
 
 Built by hand with -DSHARED, which names no std::process as in the old
 testbench, the check prints FAIL: rng_check, because A's draws change with
@@ -2814,11 +2816,12 @@ on a Verilator version that gave every process a generator of its own,
 which does not harm the seeding, and it would need a second build.
 
 The same was checked on the 4-core testbench, on copies whose memory model
-defaults were changed from 70 to 55 percent AR ready and from 20 to 35
-percent R gaps, with +VERBOSE, comparing the submit lines, the tap counts
-and the check counts of each batch. The changed defaults move the design's
-timing in random, axi_rings_small and profile_swap, and leave memstress
-unchanged, because memstress sets its own memory knobs.
+defaults were changed from 70 to 55 percent AR ready and from 20 to 35 percent
+R gaps, with +VERBOSE, comparing the submit lines, the tap counts and the
+check counts of each batch. The changed defaults move the design's timing in
+random, axi_rings_small and profile_swap, and leave memstress unchanged,
+because memstress sets its own memory knobs. The lines that differ under the
+old and the new seeding are listed below.
 
 ================  ===============================  ===============================
 Test              Lines that differ, old seeding   Lines that differ, new seeding
@@ -2873,10 +2876,11 @@ The draws of the memory model and the core stubs follow the design's timing
 by nature, as in the top level. Every tb_ctrl stimulus changed with the
 streams, so prio_seed1079 (section 12) no longer replays its run.
 
-This was checked on copies of tb_ctrl whose memory model was given 55
-instead of 70 percent ready, with a line printed for every submitted
-descriptor, on seed 7 of ring0, reject, cfull, abort, profswap and prio.
-The changed ready moves the design's timing in four of the six tests.
+This was checked on copies of tb_ctrl whose memory model was given 55 instead
+of 70 percent ready, with a line printed for every submitted descriptor, on
+seed 7 of ring0, reject, cfull, abort, profswap and prio. The changed ready
+moves the design's timing in four of the six tests. The lines that differ
+under the old and the new seeding are listed below.
 
 ==========  ===============================  ===============================
 Test        Lines that differ, old seeding   Lines that differ, new seeding
@@ -3163,7 +3167,8 @@ such clients leave the others the full 16 reads (`make test-dma`, tests
 stall and hold). Eight or more at once, which only builds of more than eight
 clients allow, can still hold every reorder slot and stop the other clients
 until one of them takes a beat. The 16-core build stays well short of that
-in its top-level runs. At most two slice clients held data back at once in
+in its top-level runs. On the RTL before alc_shared_disp and the
+completion-ring refusal, at most two slice clients held data back at once in
 perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 6
 reads, and at most five in full, for 1 of its 44,587 cycles, holding at most
 15 slots and 10 reads. The holding clients never held every slot or every
@@ -3253,17 +3258,17 @@ slowed the mutant rows most. Its CPU time was not taken.
 16.16 Layout memory
 -------------------
 
-The detailed route of the alc_slice block peaked at 23.1 GB with four
-threads in its run before the port registers (`make pnr-slice`), at the
-limit of a 24 GB machine, and a run without swap was stopped by the kernel
-at 21.7 GB. Each layout level target therefore makes a 16 GB swap file
-before its flow and removes it afterwards (PNR_SWAP_GB,
-doc/implementation.rst section 2). On the present RTL, with six threads,
-the detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
-simulations and a gate-level run of other clones, and about 1 GB of
-swap was seen in use at one reading. The second run took 96 minutes in
-detailed route and peaked at 22.0 GB, beside unit and top-level test runs
-in its first 25 minutes.
+The detailed route of the alc_slice block peaked at 23.1 GB with four threads
+in its run before the port registers (`make pnr-slice PNR_CORES=4`), at the
+limit of a 24 GB machine, and a run without swap was stopped by the kernel at
+21.7 GB. Each layout level target therefore makes a 16 GB swap file before its
+flow and removes it afterwards (PNR_SWAP_GB, doc/implementation.rst section
+2). On the present RTL, with six threads (`make pnr-slice PNR_CORES=6`), the
+detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
+simulations and a gate-level run of other clones, and about 1 GB of swap was
+seen in use at one reading. The second run, with six threads as well, took 96
+minutes in detailed route and peaked at 22.0 GB, beside unit and top-level
+test runs in its first 25 minutes.
 
 16.17 Abort under DISPATCH_HOLD
 -------------------------------

@@ -92,15 +92,19 @@ The make targets are listed below.
 
 ## Results
 
-The figures below were measured on the RTL as committed, except where a
-row names an earlier RTL. The rows of `make synth`, `make pnr-synth`,
-`make pnr-shared-floorplan`, `make gl-reset` and `make gl-top` were
-measured before alc_shared refused completion-ring BASE and SIZE writes
-during a record write (one status bit and one refusal term in alc_csr and
+The figures below were measured on the RTL as committed, except in the rows
+named here. The rows of `make synth`, `make pnr-synth`,
+`make pnr-shared-floorplan`, `make gl-reset` and `make gl-top` were measured
+before alc_shared refused completion-ring BASE and SIZE writes during a
+record write (one status bit and one refusal term in alc_csr and
 alc_jobq_cmpl), and the alc_siso and alc_slice blocks do not contain that
-logic. Cell counts are from the flow's hierarchical
-synthesis to ASAP7 cells. Timing before layout is estimated after OpenROAD's
-repair_design, with no wires and an ideal clock.
+logic. The rows of `make perf-top` were measured on the RTL before
+alc_shared_disp and the completion-ring refusal, and the half-iteration rows
+of `make test-core` on the RTL with the registered step input of alc_siso,
+before the decode and drain views of alc_core_ctrl and the block ports were
+registered. Cell counts are from the flow's hierarchical synthesis to ASAP7
+cells. Timing before layout is estimated after OpenROAD's repair_design,
+with no wires and an ideal clock.
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
@@ -108,18 +112,18 @@ repair_design, with no wires and an ideal clock.
 | same with two and four replicas | 988.4 and 592.6 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,819 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,906, 10,871 and 11,203 cycles | 11,500 cycles | `make perf-top` |
-| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later | 872, 808 | `make test-core` |
-| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later | 168 and 184 first, 104 and 120 later | `make test-core` |
+| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, against the bound of the specification of 872 and 808 | | `make test-core` |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, against the bound of the specification of 168 and 184 first, 104 and 120 later | | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 and 64 | 0.16 and 0.15 dB, 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
-| AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock | 1.0 | `make test-dma` |
+| AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
 | cells and macros, 16-core 2,048-couple build | 1,599,288 cells (90,686 per slice, 148,312 in alc_shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner | +137.7 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 31 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | cells and macros, two-core 512-couple layout build | 222,402 cells (89,634 per slice, 43,133 in alc_shared), 83 macros | | `make pnr-synth` |
-| alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6% | at most 60,000 cells | `make pnr-siso` |
+| alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
-| alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso` |
+| alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso PNR_CORES=4` |
 | alc_slice block layout: cells, macros, utilization | 58,547 cells, 24 macros, 41.2% | at most 60,000 cells | `make pnr-slice` |
 | alc_slice block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-slice` |
 | alc_slice block layout: worst setup and hold slack, WC and BC | setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1) | 0 | `make pnr-slice` |
@@ -135,7 +139,7 @@ repair_design, with no wires and an ideal clock.
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal (doc/verification.rst section 16.15) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal, within the aim of 200 CPU-minutes (doc/verification.rst section 16.15) | 1,800 s | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -148,31 +152,65 @@ number given. None of them corrupts data or hangs the block in the tests
 run.
 
 - Layout not finished: in both runs on the present RTL the alc_slice block misses hold at BC at input pins of the alc_siso block, by 1.6 ps at best, and the alc_shared block and the top have not been laid out (16.1).
-- 16-core timing only estimated: `make synth` times the 16-core netlist without wires or a clock tree (16.2).
+- 16-core timing only estimated: `make synth` times the 16-core netlist
+  without wires or a clock tree (16.2).
 - Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
-- Cells of the port registers: the registered block ports add about 885 cells per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores (16.4).
-- Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state simulation (16.5).
-- Longer proofs outside CI: `make formal-deep` passes on the present RTL, but its proofs take up to 1,778 s each and CI does not run it (16.6).
-- DMA proofs at reduced limits: the alc_dma proofs run at two clients and reduced limits (16.7).
-- Job-queue proofs partial: exactly-once completion is proved unbounded at one core, and ring priority at two rings (16.8).
-- Read clients holding data back: eight or more clients holding data back at once can stop the others, and the 16-core runs reach at most five (16.9).
-- CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the hold costs 218 cycles against the planned 198.5 (16.10).
-- Four replicas below the port rate: with four replicas the read port carries 0.83 beats per clock and throughput falls to 592.6 Mbit/s (16.11).
-- Coverage gaps: no coverage point on continuous assigns, no toggle coverage (16.12).
-- Data registers without enables: the branch and pipeline registers of alc_acs and alc_ext load every cycle (16.13).
-- Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro paths of the two-core build miss hold at BC by up to 12.3 ps before the layout flow buffers them (16.14).
-- CI time: `.ci/run` took 2,219 s on 8 cores partly beside a proof run and 2,499 s beside a layout run, above the 1,800 s aim, and 176.5 CPU-minutes in the first, within the 200 CPU-minute aim (16.15).
-- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six threads and 23.1 GB with four before the port registers, so each layout level makes a 16 GB swap file (16.16).
-- Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD completes only after the hold is cleared (16.17).
-- Register timing seen only through reads: RING_HALT and the completion PROD are checked at the top level only to within two cycles (16.18).
-- Stimulus tied to RTL timing: some testbench draws still depend on design timing, so a fixed seed may not replay the same stimulus after an RTL change (16.19).
-- Abort and watchdog in one cycle: the tie between an abort and a watchdog expiry in one cycle is not checked at its exact offset (16.20).
-- Validation time: each descriptor that reaches the profile reads takes about 24 cycles more than planned (16.21).
-- Mutant kills that rest on seeds: rows 59 and 53 are killed only through particular seeds or the unit test (16.22).
-- Abort windows seen through assertions: one abort fix of alc_core_ctrl is caught only by assertions, not by the scoreboard (16.23).
-- alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start a half-iteration during a flush (16.24).
-- Abort waits for the permutation: an abort just after a decoder-1 pass waits up to 12 cycles for alc_perm (16.25).
+- Cells of the port registers: the registered block ports add about 885 cells
+  per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores
+  (16.4).
+- Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state
+  simulation (16.5).
+- Longer proofs outside CI: `make formal-deep` passes on the present RTL, but
+  its proofs take up to 1,778 s each and CI does not run it (16.6).
+- DMA proofs at reduced limits: the alc_dma proofs run at two clients and
+  reduced limits (16.7).
+- Job-queue proofs partial: exactly-once completion is proved unbounded at one
+  core, and ring priority at two rings (16.8).
+- Read clients holding data back: eight or more clients holding data back at
+  once can stop the others, and the 16-core runs reach at most five (16.9).
+- CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the
+  hold costs 218 cycles against the planned 198.5 (16.10).
+- Four replicas below the port rate: with four replicas the read port carries
+  0.83 beats per clock and throughput falls to 592.6 Mbit/s (16.11).
+- Coverage gaps: no coverage point on continuous assigns, no toggle coverage
+  (16.12).
+- Data registers without enables: the branch and pipeline registers of alc_acs
+  and alc_ext load every cycle (16.13).
+- Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro
+  paths of the two-core build miss hold at BC by up to 12.3 ps before the
+  layout flow buffers them (16.14).
+- CI time: `.ci/run` took 2,219 s on 8 cores partly beside a proof run and
+  2,499 s beside a layout run, above the 1,800 s aim, and 176.5 CPU-minutes in
+  the first, within the 200 CPU-minute aim (16.15).
+- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six
+  threads and 23.1 GB with four before the port registers, so each layout
+  level makes a 16 GB swap file (16.16).
+- Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD
+  completes only after the hold is cleared (16.17).
+- Register timing seen only through reads: RING_HALT and the completion PROD
+  are checked at the top level only to within two cycles (16.18).
+- Stimulus tied to RTL timing: some testbench draws still depend on design
+  timing, so a fixed seed may not replay the same stimulus after an RTL change
+  (16.19).
+- Abort and watchdog in one cycle: the tie between an abort and a watchdog
+  expiry in one cycle is not checked at its exact offset (16.20).
+- Validation time: each descriptor that reaches the profile reads takes about
+  24 cycles more than planned (16.21).
+- Mutant kills that rest on seeds: rows 59 and 53 are killed only through
+  particular seeds or the unit test (16.22).
+- Abort windows seen through assertions: one abort fix of alc_core_ctrl is
+  caught only by assertions, not by the scoreboard (16.23).
+- alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start
+  a half-iteration during a flush (16.24).
+- Abort waits for the permutation: an abort just after a decoder-1 pass waits
+  up to 12 cycles for alc_perm (16.25).
 - Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.26).
-- Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and alc_siso_bound define their window, offset and head widths locally (16.27).
-- Dispatch race after a core frees: a job picked in the two cycles after a core becomes idle can go to a busy core and wait there for a whole decode of the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and random traffic met no such race in 1,536 dispatches (16.28).
-- Register rules left open: the specification gives no ABORT_DONE latency for an abort ended by a descriptor read return, and implies the error capture of a failed record write only through IRQ_STATUS (16.29).
+- Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and
+  alc_siso_bound define their window, offset and head widths locally (16.27).
+- Dispatch race after a core frees: a job picked in the two cycles after a
+  core becomes idle can go to a busy core and wait there for a whole decode of
+  the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
+  random traffic met no such race in 1,536 dispatches (16.28).
+- Register rules left open: the specification gives no ABORT_DONE latency for
+  an abort ended by a descriptor read return, and implies the error capture of
+  a failed record write only through IRQ_STATUS (16.29).
