@@ -3191,7 +3191,9 @@ With four replicas the read port carries 0.83 beats per clock (bursts
 average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s.
 Clients that hold data back did not limit the reads in that run, because
 they never left the others fewer than 16 slots (`make perf-top
-TB_PLUSARGS=+READ_HOLD`).
+TB_PLUSARGS=+READ_HOLD`). The read port figures and this slot count were
+measured before the block ports were registered, and the throughput on the
+RTL before alc_shared_disp and the completion-ring refusal.
 
 16.12 Coverage gaps
 -------------------

@@ -112,8 +112,8 @@ with no wires and an ideal clock.
 | same with two and four replicas | 988.4 and 592.6 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,819 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,906, 10,871 and 11,203 cycles | 11,500 cycles | `make perf-top` |
-| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, against the bound of the specification of 872 and 808 | | `make test-core` |
-| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, against the bound of the specification of 168 and 184 first, 104 and 120 later | | `make test-core` |
+| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 | | `make test-core` |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later | | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 and 64 | 0.16 and 0.15 dB, 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
