@@ -123,7 +123,9 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_host_ring_max, spec_host_wdog_wide,
                    spec_host_strobes, spec_host_halt_abort,
                    spec_host_abort_ctrl, spec_host_ring_off,
-                   spec_host_b_held, spec_cring_writing
+                   spec_host_b_held, spec_cring_writing,
+                   spec_abort_apart, spec_abort_retry,
+                   spec_abort_flight, spec_rules_strobes
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -390,6 +392,25 @@ the write's own BVALID
 Completion-ring BASE and SIZE refused     spec_cring_writing
 while a record write is outstanding,
 STATUS.WRITING
+Abort of a ring with every record         spec_abort_apart
+written ending at t + 2 of its CTRL
+write while records of other rings wait
+in a disabled or full completion ring or
+behind a pending CWERR, and beside jobs
+and a descriptor read of another ring
+Abort held by a failed write of the       spec_abort_retry
+ring's last record through failed
+retries, ending at t + 4 of the retry
+that lands, the record's status kept
+Abort and completion-ring disable while   spec_abort_flight
+a record write is outstanding,
+ABORT_DONE at t + 4 and RECORD at t + 3
+of its response, the record's status
+kept
+Ring CTRL written without lane 0 and      spec_rules_strobes
+with lane 0 alone, SIZE written with no
+strobe while a ring is enabled, disabled
+or writing
 Reset value of every register at          regs_reset_values
 power-on and after traffic, bus outputs
 and irq_o low before the next edge when
@@ -805,6 +826,79 @@ refusal, the test failed at the SIZE write, which returned OKAY. By the
 RTL of alc_jobq_cmpl, PROD is then set to 0 and advanced to 1 by the
 response of the record written to the old ring, so software reads a slot
 that was never written.
+
+The spec_abort tests and spec_rules_strobes check the abort and record
+write rules of interface sections 5.2 to 5.4, 9.2 and 9.3 at the cycle or
+outcome given there. Like the latency tests, they sample irq_o and the
+record write responses at every clock edge, and they enable only the
+IRQ_STATUS bit under test, so irq_o rises in the cycle in which that bit is
+set. Every record is checked by the scoreboard with its exact status.
+
+spec_abort_apart first gives every ring one recorded job. It then aborts a
+ring while a record of ring 0 waits in a disabled completion ring, in a
+full one, or behind a pending CWERR, while one job of ring 0 decodes and
+another waits under DISPATCH_HOLD, and while a descriptor read of ring 0
+is outstanding. The aborted ring has no passed descriptor without a written
+record and no read outstanding, so ABORT_DONE must rise at t + 2 of its
+CTRL write in each case. The ring must then read CTRL 0 and STATUS 0, and
+a record of ring 0 that was waiting must still wait.
+
+spec_abort_retry fails the write of the record of a ring's one passed
+descriptor and then aborts the ring. The record belongs to a decoded job
+in one case and to a rejected descriptor in two, and the failure is
+DECERR or SLVERR. ABORT_DONE must stay clear while CWERR is pending and
+through a retry that fails again, and must rise at t + 4 of the OKAY
+response of the retry that lands. The record keeps its own status, because
+it was handed over before the abort. In a fourth case the failed record
+belongs to ring 0 and the aborting ring's rejected descriptor waits behind
+it, so ABORT_DONE must rise at t + 4 of the second response after the
+retry.
+
+spec_abort_flight slows every write response to 2,000 cycles and acts once
+the AW of a record has been taken. The record's ring is aborted, with and
+without the completion ring disabled as well, or only the completion ring
+is disabled. STATUS.WRITING must read 1 and PROD must hold until the
+response, which must then advance PROD. The abort must end at t + 4 of the
+record's response, and with only the completion ring disabled RECORD must
+be set at t + 3. The record keeps its own status, OK or BAD_LENGTH.
+
+spec_rules_strobes writes each ring's CTRL on lanes 1 to 3 only, once with
+bit 1 set and once with every bit clear. The ring must stay enabled, fetch
+its next descriptor and raise no ABORT_DONE. A write of 0x3 on lane 0 alone
+must then end the abort at t + 2. A SIZE write with no strobe, a full SIZE
+write and a BASE_HI write on lane 1 must each return SLVERR and leave SIZE,
+BASE_HI, PROD and CONS as they were, on an enabled descriptor ring, on the
+enabled completion ring and on the disabled completion ring with
+STATUS.WRITING set. On a disabled ring a SIZE write with no strobe must
+return OKAY, keep SIZE and set PROD and CONS to 0, and the next record must
+land in slot 0. A write with no strobe is taken as a write of SIZE, because
+section 5.3 applies the index reset to an accepted SIZE write whatever its
+strobes.
+
+The four tests pass on the present RTL in make test-top, and each run
+alone with the seed and cycle limit of dv/tb/tests.list. The table below
+gives the cycles and run times of the runs alone, and the cycles were the
+same in make test-top.
+
+====================  ========  ===========  ======================================
+Test                  Cycles    Run time     Offsets seen
+====================  ========  ===========  ======================================
+spec_abort_apart      22,118    2.0 s        t + 2 in all five cases
+spec_abort_retry      13,265    1.6 s        t + 4 in all four cases, the abort
+                                             held 1,052 to 1,679 cycles
+spec_abort_flight     16,000    2.0 s        t + 4 for the three aborts, t + 3
+                                             for RECORD
+spec_rules_strobes     8,690    1.0 s        t + 2 for the four lane 0 aborts
+====================  ========  ===========  ======================================
+
+The run times are wall-clock seconds of the 2-core testbench at nice 19 on
+a machine shared with two layout runs.
+
+On a copy of the testbench that expected ABORT_DONE one cycle late in
+spec_abort_apart and spec_abort_flight, one cycle early in
+spec_abort_retry, and OKAY for the SIZE write with no strobe on an enabled
+ring in spec_rules_strobes, each of the four tests failed at its first
+case.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random

@@ -75,6 +75,7 @@ package tb_pkg;
   `include "tb_tests_spec_race.svh"
   `include "tb_tests_spec_codec.svh"
   `include "tb_tests_spec_host.svh"
+  `include "tb_tests_spec_rules.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;
