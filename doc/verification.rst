@@ -125,7 +125,8 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_host_abort_ctrl, spec_host_ring_off,
                    spec_host_b_held, spec_cring_writing,
                    spec_abort_apart, spec_abort_retry,
-                   spec_abort_flight, spec_rules_strobes
+                   spec_abort_flight, spec_rules_strobes,
+                   spec_reset_mem, spec_reset_lite
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -278,7 +279,8 @@ Ring base low bits ignored                axi_rings_small, axi_rings_large,
 Every recursive feedback tap set          random, test-model
 Record words 2 and 3 after WRITE_ERR      errors
 Reset in mid-traffic                      reset, ctrl midreset, core reset,
-                                          spec_backlog_cut
+                                          spec_backlog_cut, spec_reset_mem,
+                                          spec_reset_lite
 AXI4 ordering, outstanding reads and W    tb_dma, memstress, formal dma_rd and dma_wr
 beats ahead of AW
 FIFO and arbiter                          formal fifo and rr_arb, every test
@@ -309,7 +311,7 @@ Interrupt enable, mask and clear, and     regs_irq, ctrl regs
 the first error capture
 Dispatch hold, ring disable and busy      regs_ring
 flags
-Register transfers cut by a reset         regs_reset, reset
+Register transfers cut by a reset         regs_reset, reset, spec_reset_lite
 Profile table access beside validation    regs_tables
 Watchdog limits of 1 to 500 cycles        regs_wdog
 Rings of one usable entry                 regs_small_rings
@@ -411,6 +413,13 @@ Ring CTRL written without lane 0 and      spec_rules_strobes
 with lane 0 alone, SIZE written with no
 strobe while a ring is enabled, disabled
 or writing
+Reset low across one clock edge, or      spec_reset_mem, spec_reset_lite
+asserted again 1 to 3 edges into its
+release, cut into a read or write
+burst, a record write, a descriptor
+read or a half-given register write,
+first requests in either channel order
+and with responses held by the host
 Reset value of every register at          regs_reset_values
 power-on and after traffic, bus outputs
 and irq_o low before the next edge when
@@ -899,6 +908,47 @@ spec_abort_apart and spec_abort_flight, one cycle early in
 spec_abort_retry, and OKAY for the SIZE write with no strobe on an enabled
 ring in spec_rules_strobes, each of the four tests failed at its first
 case.
+spec_reset_mem and spec_reset_lite cut traffic with a reset in five rounds
+each, and take their expected values from sections 4 and 10 of the
+interface specification. Each round stops the consumer, submits six jobs
+(two at the largest N with mother-rate re-encoding and four at N = 48) and
+waits for its cut point. spec_reset_mem cuts in the cycle after an LLR read
+beat that is not the last of its burst, a write beat that is not the last of
+its burst, the AW of a record write and the AR of a descriptor read.
+spec_reset_lite first leaves rst_ni low across only the first clock edge
+after power-up, from random initial state. With LLR reads outstanding it
+then cuts a register write whose AW was taken without its W, one whose W
+was taken without its AW, one whose BVALID is held by BREADY low, and a
+read of CONFIG whose RVALID is held by RREADY low.
+
+rst_ni falls and rises between clock edges. It is low across one edge, or
+it rises and falls again after one, two or three edges and is then low
+across one more edge. After three edges the ready outputs have risen and
+must fall with rst_ni. One time step after every fall, every ready and valid
+output of both ports and irq_o must be low, and no transfer of either port
+may complete while rst_ni is low or before the ready outputs rise. From the
+first cycle after the first rise the host holds a read of ID, a write of
+WDOG_LIMIT or both. In some rounds only the write address or only the write
+data is offered, and the other channel follows two cycles after the first
+is taken. Every held request must be taken at the fourth edge after the
+last rise. In one round of each test the host leaves RREADY and BREADY low
+for 20 cycles. The read must return the ID value and WDOG_LIMIT must read
+the value written, so a half-given write from before the reset that pairs
+with the new one fails the test. No memory request may follow for 1,000
+cycles, irq_o must stay low and every register of section 5 must read its
+reset value. The buffers and rings of the abandoned jobs are taken out of
+the memory map. The rings are then set up again and four jobs run on the
+cores that held the cut jobs, one of them with a mask that transmits
+nothing, which decodes with every channel value zero. The scoreboard checks
+them against the model.
+
+Both tests pass on the present RTL, each run alone with the seed and cycle
+limit of the list and on seeds 1 to 3. With the seed of the list
+spec_reset_mem ran 53,379 cycles and spec_reset_lite 49,465 (make
+test-top). On copies of the testbench that expected the held requests to be
+taken at the third edge, the ready outputs to be low after the third edge of
+a release, or the data of the cut write in WDOG_LIMIT, spec_reset_lite
+failed at each of those checks.
 
 In tb_dma write_gap, client 0 leaves a gap of 1 to 8 cycles after about a
 third of its beats while the other clients write without gaps. The random

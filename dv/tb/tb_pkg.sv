@@ -76,6 +76,7 @@ package tb_pkg;
   `include "tb_tests_spec_codec.svh"
   `include "tb_tests_spec_host.svh"
   `include "tb_tests_spec_rules.svh"
+  `include "tb_tests_spec_trace.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;
