@@ -413,7 +413,7 @@ Ring CTRL written without lane 0 and      spec_rules_strobes
 with lane 0 alone, SIZE written with no
 strobe while a ring is enabled, disabled
 or writing
-Reset low across one clock edge, or      spec_reset_mem, spec_reset_lite
+Reset low across one clock edge, or       spec_reset_mem, spec_reset_lite
 asserted again 1 to 3 edges into its
 release, cut into a read or write
 burst, a record write, a descriptor
