@@ -54,21 +54,36 @@ export ALC_COMMON_SDC = $(ALC_HOME)/syn/constraint.sdc
 # that face the slices, for the port delays of syn/constraint.sdc. Each of
 # these ports is a register here and a port register of alc_slice there,
 # and the top balances its tree at the clock pins of the blocks, so the far
-# registers sit at the latency of the slice port registers behind their pin:
-# the latest (WC) launches the inputs and the earliest (BC) captures the
-# outputs. The figures are those that alc_slice/config.mk takes for its own
-# port registers, read from the first tree of the slice, about 430 ps at WC
-# and 250 ps at BC. They are estimates until the slice block of the present
-# RTL is saved, whose timing models in syn/blocks/alc_slice give the real
-# clock-to-output (WC) and setup (BC) figures of those registers.
-export ALC_PORT_LATENCY_IN  = 430
-export ALC_PORT_LATENCY_OUT = 250
+# registers sit behind the slice's clock pin at the latency that the saved
+# timing models of alc_slice (syn/blocks/alc_slice) give:
+# - IN (WC launch): the latest register of the slice, max_clock_tree_path
+#   of alc_slice_WC.lib, 366.6 ps, rounded up.
+# - OUT (BC capture): the largest hold constraint of a slice input in
+#   alc_slice_BC.lib is 186.8 ps after its clock pin (disp_ctx_i), so an
+#   output here must reach the slice 186.8 ps after the shared clock pin.
+#   The SDC asks for the latency plus the 10 ps hold uncertainty plus the
+#   10 ps of the negative minimum output delay, so the latency is
+#   186.8 - 20 ps, rounded up.
+export ALC_PORT_LATENCY_IN  = 370
+export ALC_PORT_LATENCY_OUT = 170
 
 # Clock tree latency (ps) for the ports that are also ports of the top:
-# AXI4, AXI4-Lite and irq_o. The top times its ports from the
-# latency of the registers behind them, which are the ones of this block,
-# so these ports count from the latency of this block's own tree. Estimates
-# from the alc_siso tree (about 390 ps at WC), because no tree of this level
-# has been built. The BC figure is set below any BC latency expected.
+# AXI4, AXI4-Lite and irq_o. The top times its ports from the latency of
+# the registers behind them, which are the ones of this block, so these
+# ports count from this block's own tree. IN (WC launch) stays at 380, below
+# the latest register of the block (max_clock_tree_path 363.7 ps in
+# syn/blocks/alc_shared/alc_shared_WC.lib) plus the top tree in front of
+# it. OUT (BC capture) is the earliest register of the block,
+# min_clock_tree_path 144.2 ps in alc_shared_BC.lib, rounded down.
 export ALC_TOP_PORT_LATENCY_IN  = 380
-export ALC_TOP_PORT_LATENCY_OUT = 150
+export ALC_TOP_PORT_LATENCY_OUT = 140
+
+# ----------------------------------------------------------------------------
+# Hold repair
+# ----------------------------------------------------------------------------
+
+# The flow repairs hold on estimated parasitics, and signoff times the
+# routed block on extracted ones. The first layout of this block, repaired
+# to zero, missed hold at BC by 36.6 ps at signoff, so the repair now aims
+# above zero.
+export HOLD_SLACK_MARGIN = 20
