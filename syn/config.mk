@@ -75,6 +75,27 @@ export SYNTH_SLANG_ARGS = -Wno-error=undefined-param-override
 # on M7.
 export MAX_ROUTING_LAYER = M7
 export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
+
+# The die is set by hand around a fixed block placement. Placed by the
+# macro placer on a die sized from utilization, the blocks sat against each
+# other and the die edges with their pin edges facing them, and global
+# route overflowed at those pins. The top's own ports all go on the north
+# edge, next to alc_shared, which holds every register behind them.
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 655 549
+export CORE_AREA           = 2.052 2.160 652.95 546.75
+export MACRO_PLACEMENT_TCL = $(ALC_HOME)/syn/macro_place.tcl
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:* -exclude bottom:*
+
+# The top places only the port buffers, so routability-driven placement
+# has nothing to spread.
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# Global route may end with overflow where the block pins sit inside the
+# block obstructions, and detailed route then decides: its unrouted nets
+# and violations are what make pnr-check reads.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+                           -allow_congestion
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
@@ -88,8 +109,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # Clock tree latency of the level (ps) for its port delays in
 # constraint.sdc: the latest (WC) and earliest (BC) latency of the registers
 # behind the ports, which are those of alc_shared, at the top tree latency
-# of its clock pin plus its own. Estimates from the alc_siso tree, not yet
-# read from a tree of this level.
+# of its clock pin plus its own. The saved timing models of alc_shared give
+# its own part, 363.7 ps at the latest (WC) and 144.2 ps at the earliest
+# (BC). The top tree in front of it is not yet measured, so IN adds about
+# 40 ps to the WC figure and OUT takes the BC figure, rounded up.
 export ALC_PORT_LATENCY_IN  = 400
 export ALC_PORT_LATENCY_OUT = 150
 endif
