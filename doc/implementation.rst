@@ -111,23 +111,35 @@ of each level are listed below.
      - the port registers of the first slice tree
    * - alc_shared
      - towards the slices
-     - 430
-     - 250
-     - the same figures, for the slice port registers on the far side
+     - 370
+     - 170
+     - the saved alc_slice timing models: the latest register of the
+       slice (366.6 ps at WC), and the largest hold time of a slice input
+       (186.8 ps at BC) less the 20 ps of hold uncertainty and minimum
+       output delay
    * - alc_shared
      - AXI4, AXI4-Lite, irq_o
      - 380
-     - 150
-     - the alc_siso tree, no tree of this level built yet
+     - 140
+     - the latest register of the first alc_shared block (363.7 ps at WC)
+       and its earliest (144.2 ps at BC)
    * - top
      - all
      - 400
      - 150
-     - the alc_siso tree, no tree of this level built yet
+     - the alc_shared registers behind the ports (363.7 and 144.2 ps) with
+       about 40 ps of top tree added at WC
 
-The figures are estimates until the blocks of the present RTL are saved.
-The top level times every path between the blocks again from their timing
-models and its own tree.
+The alc_slice figures are estimates from a tree of an earlier RTL, because
+the saved slice block was laid out with them. The alc_shared figures come
+from saved timing models, and the top level times every path between the
+blocks again from those models and its own tree.
+
+The alc_shared block also repairs hold to 20 ps above zero
+(HOLD_SLACK_MARGIN in syn/alc_shared/config.mk). Its first layout, repaired
+to zero on estimated wires, missed hold at BC by 36.6 ps on the extracted
+wires of signoff. With the margin, its worst BC hold is +22.8 ps
+(make pnr-shared).
 
 4. Clock tree of the top
 ========================

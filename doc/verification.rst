@@ -3118,30 +3118,35 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results on the netlist with the registered block ports, before the
-completion-ring refusal of BASE and SIZE writes, are given below. Each target
-ran on its own beside a layout run in detailed route on the same 8-core
-machine, so the times are above those of an idle machine.
+The results on the netlist of the present RTL are given below. Each target
+ran beside a layout run in detailed route and CI on the same 8-core machine,
+so the times are above those of an idle machine. make gl-top ran the 84
+tests of the list as it stood before the four abort and strobe tests and the
+two reset tests of section 3 joined it, and those six have not been run on
+the netlist.
 
 ==============================  ===========================================  ==============
 Figure                          Result                                       Measured by
 ==============================  ===========================================  ==============
-netlist cells and macros        222,402 cells (89,902 and 89,367 in the      make pnr-synth
-                                slices, 43,133 in alc_shared), 83 macros
+netlist cells and macros        223,782 cells (90,399 and 90,206 in the      make pnr-synth
+                                slices, 43,177 in alc_shared), 83 macros
 control outputs from X          known in every cycle checked, 4 to 216       make gl-reset
-top-level tests                 68 of 68 pass, 1,037,973 extrinsic writes    make gl-top
-                                checked (see below)
-synthesis time, peak memory     881 s, 0.9 GB                                make pnr-synth
-reset run time, peak memory     105 s, 2.5 GB                                make gl-reset
-build and run time, peak        400 s to build, 3,671 s to run the 68        make gl-top
-memory                          tests, 1.9 GB
+top-level tests                 79 of 84 pass, 1,118,681 extrinsic writes    make gl-top
+                                checked, 5 fail (see below)
+synthesis time                  3,863 s                                      make pnr-synth
+reset run time, peak memory     101 s, 2.5 GB                                make gl-reset
+build and run time              419 s to build, 7,369 s to run the 84 tests  make gl-top
 ==============================  ===========================================  ==============
 
-In the full run of make gl-top, 67 tests passed with 955,861 extrinsic
-writes checked, and spec_idle_first stopped in the testbench, which read a
-second waiting job that a two-core build does not have. The testbench was
-corrected, and spec_idle_first then passed on the same netlist when run
-alone (make gl-top SYN_GL_TESTS=spec_idle_first, 82,112 extrinsic writes).
+The tests spec_codec_lengths, spec_codec_windows, spec_codec_scale and
+spec_codec_llr stop at their first job above the limits of the 512-couple
+netlist: a frame longer than 512 couples, which the model rejects as the
+netlist does, or the length 511, which has no DVB-RCS circulation row. The
+tests draw their lengths for the 1,024-couple build of make test-top, where
+they pass, and do not yet scale them to the couples of the build, as the
+smoke test does. spec_host_wdog_wide needs a job of 2^15 to 2^16 cycles,
+and the job it built on the netlist took 20,377 cycles. Its cause was not
+examined, and a fault of the netlist is not ruled out (section 16.30).
 
 16. Known issues
 ================
@@ -3203,23 +3208,53 @@ Before the ports were registered, the alc_slice block was laid out twice.
 The second of those runs missed at its ports, with 856 registers behind
 disp_valid_i failing setup at WC by up to 100.0 ps and 348 outputs failing
 hold at BC by up to 106.8 ps, which the registered ports and the port delays
-of doc/implementation.rst section 3 remove. The alc_shared block (`make
-pnr-shared`) and the top (`make pnr-top`) have not been laid out. A
-top-level tree built earlier over two slices with the shared units as loose
+of doc/implementation.rst section 3 remove. A top-level tree built earlier over two slices with the shared units as loose
 cells of the top had about 1.5 ns of skew between those units and the
 slices, which the alc_shared block takes out of the top
 (doc/implementation.rst section 4).
 
-The alc_shared block has been taken through global route but not routed.
-A first run on the present RTL stopped in the clock tree step, because the
-legalizer found no row within reach for one leaf buffer among the RAMs
-packed halo to halo along the die edge. The RAMs now keep 6 um around them
-for placement with rows cut 2 um from them (syn/alc_shared/config.mk), and
-the run with that setting placed the tree, with 956 hold buffers after the
-tree and 1.6 GB at its peak in global route. Its detailed route was not
-run. On the RTL before the completion-ring refusal, the detailed route of
-the block held 13.3 GB with six threads at a fifth of its first pass,
-when that run was stopped.
+The alc_shared block passes every check of `make pnr-shared` on its second
+run (`make pnr-shared PNR_CORES=6`, 112.9 minutes, 17.7 GB at its peak). It
+routed every net with no router violation and no DRC entry, and has 46,879
+cells and 19 macros at 41.7% utilization. Setup is met by +293.3 ps (WC) and
++584.8 ps (BC), hold by +60.0 ps (WC) and +22.8 ps (BC). It is saved in
+syn/blocks/alc_shared with its worst paths per corner (6_paths.rpt). The
+worst BC hold endpoint is a job register of alc_jobq (held_q), and the worst
+port is wr_rsp_err_o at +44.6 ps.
+
+Its first run, with the port latencies of the first slice tree and no hold
+margin, had 46,320 cells and met setup (+309.3 ps WC, +488.6 ps BC) and hold
+at WC (+53.9 ps), but missed hold at BC by 36.6 ps (135.5 minutes, 18.3 GB,
+six threads). Its routed database was lost before the failing paths were
+read. The second run took its slice-facing port latencies from the saved
+alc_slice timing models, its top-port BC latency from its own first timing
+model (doc/implementation.rst section 3), and repaired hold to 20 ps above
+zero. The margin added 1,513 hold buffers after the clock tree.
+
+Before, the block had been taken only through global route. A first run on
+the present RTL stopped in the clock tree step, because the legalizer found
+no row within reach for one leaf buffer among the RAMs packed halo to halo
+along the die edge. The RAMs now keep 6 um around them for placement with
+rows cut 2 um from them (syn/alc_shared/config.mk).
+
+The top was laid out twice on the saved blocks (`make pnr-top`), and
+neither run finished. The first, with the blocks placed by the macro
+placer on a die of 723.4 um sized from utilization, was stopped in global
+route at its sixth extra iteration. The placer had packed the blocks halo
+to halo, so the pin edge of one slice faced the die edge 4.1 um away and
+the slice pins of alc_shared faced the other slice across 4.0 um, and over
+20,000 routing cells overflowed (its fifth-iteration congestion report
+lists no more). The blocks take M1 to M6 over their area and M7 runs only
+vertically, so no top net can cross a block from side to side. The second
+run places the blocks by hand on a 655 by 549 um die (syn/macro_place.tcl):
+the slices side by side with their pin edges facing across a 50 um
+channel, alc_shared above the channel with its slice pins facing it, and
+the top ports on the north edge. Its global route ended with no overflow
+on any layer (757,528 um of wire, 5,402 nets), and its detailed route,
+with six threads and 15.4 GB, ended its second pass with 278 violations, from 4,329 after its first. It was stopped there at the end of
+the working time, so the top has no unrouted-net, violation or slack
+figure, and the top port latencies of doc/implementation.rst section 3
+are still unmeasured.
 
 16.2 16-core timing only estimated
 ----------------------------------
@@ -3233,14 +3268,15 @@ endpoints before the layout flow buffers them, as in the two-core build
 16.3 Block port latencies estimated
 -----------------------------------
 
-The port delays of alc_slice and of the slice-facing ports of alc_shared
-count from far-side register latencies of 430 ps (WC) and 250 ps (BC), read
-from the port registers of the first slice tree, and the AXI4 and AXI4-Lite
-ports of alc_shared and the ports of the top from 380 ps and 150 ps and 400
-ps and 150 ps, estimates from the alc_siso tree (doc/implementation.rst
-section 3). They hold until the alc_shared block and the top are laid out,
-whose run times every path between the blocks again from the saved timing
-models and its own tree.
+The port delays of alc_slice count from far-side register latencies of
+430 ps (WC) and 250 ps (BC), read from the port registers of a slice tree
+of an earlier RTL, and the saved slice block was laid out with them. The
+saved timing models give 366.6 ps for the latest slice register at WC and
+186.8 ps for the largest hold time of a slice input at BC, which the
+alc_shared block now uses (doc/implementation.rst section 3). The ports of
+the top count from 400 ps and 150 ps, from the alc_shared models with an
+estimate of the top tree in front of them. The top run times every path
+between the blocks again from the saved timing models and its own tree.
 
 16.4 Cells of the port registers
 --------------------------------
@@ -3587,3 +3623,15 @@ return of a descriptor read.
 The error capture of a failed record write is implied only through
 IRQ_STATUS, and spec_host_ring_max takes it to happen on the successful
 retry, as the RTL does.
+
+16.30 Top-level tests that fail on the 512-couple netlist
+---------------------------------------------------------
+
+The tests spec_codec_lengths, spec_codec_windows, spec_codec_scale and
+spec_codec_llr draw frame lengths for the 1,024-couple two-core RTL build.
+On the 512-couple netlist of make gl-top they reach a frame that the
+netlist rejects and fail there (section 15). They pass in make test-top.
+The fix is in the testbench, which must take its lengths from the couples
+of the build. spec_host_wdog_wide also fails on the netlist, with a long
+job of 20,377 cycles where it needs 2^15 to 2^16. It is most likely sized
+for the longer frames of the RTL build as well, but this was not checked.

@@ -90,12 +90,19 @@ The make targets are listed below.
 | `make gl-reset`, `make gl-top` | the two-core netlist in Icarus from X through reset, and in Verilator under the top-level tests of the two and four-core builds |
 | `make format` | Verible on every RTL file but the package, whose tables are aligned by hand |
 
+The shared units (alc_csr, alc_jobq, alc_dma) are laid out as a block of
+their own, so that the top places only blocks and its clock tree reaches
+only their clock pins, balanced at those pins. The insertion-delay option
+of OpenROAD's clock_tree_synthesis was not chosen, because the delay it
+reads from a block's timing model spans every register of the block
+rather than the port registers that the port delays assume
+(doc/implementation.rst section 4).
+
 ## Results
 
 The figures below were measured on the RTL as committed, except in the rows
-named here. The rows of `make synth`, `make pnr-synth`,
-`make pnr-shared-floorplan`, `make gl-reset` and `make gl-top` were measured
-before alc_shared refused completion-ring BASE and SIZE writes during a
+named here. The rows of `make synth` and `make pnr-shared-floorplan` were
+measured before alc_shared refused completion-ring BASE and SIZE writes during a
 record write (one status bit and one refusal term in alc_csr and
 alc_jobq_cmpl), and the alc_siso and alc_slice blocks do not contain that
 logic. The rows of `make perf-top` were measured on the RTL before
@@ -119,7 +126,7 @@ with no wires and an ideal clock.
 | AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
 | cells and macros, 16-core 2,048-couple build | 1,599,288 cells (90,686 per slice, 148,312 in alc_shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner | +137.7 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 31 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
-| cells and macros, two-core 512-couple layout build | 222,402 cells (89,634 per slice, 43,133 in alc_shared), 83 macros | | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 223,782 cells (90,399 and 90,206 in the slices, 43,177 in alc_shared), 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
@@ -130,16 +137,21 @@ with no wires and an ideal clock.
 | alc_slice block layout: time and peak memory, 6 threads | 214 minutes, 21.8 GB | | `make pnr-slice PNR_CORES=6` |
 | alc_slice block layout, second run with a hold margin of 5 ps, not saved | 59,042 cells, 0 unrouted nets, 0 router DRC violations, setup +35.4 and +391.0 ps, hold +56.5 and -5.1 ps, missed at BC (16.1), 167 minutes, 22.0 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with HOLD_SLACK_MARGIN = 5 |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
-| alc_shared block and top layout | not run | | `make pnr-shared`, `make pnr-top` |
-| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,248 of 3,270), 98.8% branches (1,010 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
+| alc_shared block layout: cells, macros, utilization | 46,879 cells, 19 macros, 41.7% | at most 60,000 cells | `make pnr-shared` |
+| alc_shared block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-shared` |
+| alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` |
+| alc_shared block layout: time and peak memory, 6 threads | 112.9 minutes, 17.7 GB | | `make pnr-shared PNR_CORES=6` |
+| alc_shared block layout, first run without a hold margin, not saved | 46,320 cells, 0 unrouted nets, 0 router DRC violations, setup +309.3 and +488.6 ps, hold +53.9 and -36.6 ps, missed at BC (16.1), 135.5 minutes, 18.3 GB | at most 60,000 cells, 0 | `make pnr-shared PNR_CORES=6` before the port latencies were read from the saved models |
+| top layout | not finished: the first run, blocks placed by the macro placer, stopped in global route with over 20,000 overflowing routing cells; the second, blocks placed by hand, routed globally with no overflow and was stopped in detailed route with 278 violations after its second pass, 15.4 GB (16.1) | 0 | `make pnr-top PNR_CORES=6` |
+| line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
 | mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived, row 64 replaced by row 77. Rows 17, 60 and 64 proved equivalent on the present RTL in 847 s beside two layout runs (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 68 of 68 pass, 1,037,973 extrinsic writes checked, spec_idle_first run again alone after a testbench fix for two cores (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | 2,499 s (lint 34 s, test 515 s, elab 77 s, formal 415 s, coverage 176 s, mutants 1,282 s) beside an alc_shared layout run, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal, within the aim of 200 CPU-minutes (doc/verification.rst section 16.15) | 1,800 s | `.ci/run` |
+| gate-level top-level tests, two-core netlist, Verilator | 79 of 84 pass with 1,118,681 extrinsic writes checked. Four spec_codec tests fail on frames above the 512 couples of the netlist and spec_host_wdog_wide on a watchdog job too short for its check (16.30). The six newest tests were not run on the netlist (doc/verification.rst section 15) | | `make gl-top` |
+| CI run, fresh clone, 8 cores | 3,052 s (lint 30 s, test 914 s, elab 61 s, formal 425 s, coverage 289 s, mutants 1,326 s) beside a top layout run and `make gl-top`, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal, within the aim of 200 CPU-minutes (doc/verification.rst section 16.15) | 1,800 s | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -151,15 +163,22 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout not finished: in both runs on the present RTL the alc_slice block misses hold at BC at input pins of the alc_siso block, by 1.6 ps at best, and the alc_shared block and the top have not been laid out (16.1).
+- Layout not finished: in both runs on the present RTL the alc_slice block
+  misses hold at BC at input pins of the alc_siso block, by 1.6 ps at best,
+  and the top layout has not finished: its second run, with the blocks placed by hand, routed globally with no overflow and was stopped in detailed route with 278 violations after its second pass (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
-- Block port latencies estimated: the port delays of alc_slice and alc_shared assume far-side register latencies that no saved block of the present RTL has confirmed yet (16.3).
+- Block port latencies estimated: the saved alc_slice block was laid out
+  with far-side latencies from a tree of an earlier RTL, and the top's port
+  delays add an estimate of its own tree (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells
   per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores
   (16.4).
 - Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state
   simulation (16.5).
+- Tests that fail on the 512-couple netlist: four spec_codec tests draw
+  frames that the 512-couple netlist of `make gl-top` rejects, and
+  spec_host_wdog_wide builds a watchdog job too short for its check (16.30).
 - Longer proofs outside CI: `make formal-deep` passes on the present RTL, but
   its proofs take up to 1,778 s each and CI does not run it (16.6).
 - DMA proofs at reduced limits: the alc_dma proofs run at two clients and
@@ -180,8 +199,8 @@ run.
   paths of the two-core build miss hold at BC by up to 12.3 ps before the
   layout flow buffers them (16.14).
 - CI time: `.ci/run` took 2,219 s on 8 cores partly beside a proof run and
-  2,499 s beside a layout run, above the 1,800 s aim, and 176.5 CPU-minutes in
-  the first, within the 200 CPU-minute aim (16.15).
+  3,052 s beside a layout run and gate-level tests, above the 1,800 s aim, and
+  176.5 CPU-minutes in the first, within the 200 CPU-minute aim (16.15).
 - Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six
   threads and 23.1 GB with four before the port registers, so each layout
   level makes a 16 GB swap file (16.16).
