@@ -3155,8 +3155,8 @@ Each entry below is a missed target, an unfinished check or a known
 weakness, with the reason. The README lists them one line each. None of
 them corrupts data or hangs the block in the tests run.
 
-16.1 Layout not finished
-------------------------
+16.1 Layout misses at two levels
+--------------------------------
 
 The alc_siso block passes every check of `make pnr-siso` (0 unrouted nets, 0
 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and
@@ -3237,24 +3237,38 @@ no row within reach for one leaf buffer among the RAMs packed halo to halo
 along the die edge. The RAMs now keep 6 um around them for placement with
 rows cut 2 um from them (syn/alc_shared/config.mk).
 
-The top was laid out twice on the saved blocks (`make pnr-top`), and
-neither run finished. The first, with the blocks placed by the macro
-placer on a die of 723.4 um sized from utilization, was stopped in global
-route at its sixth extra iteration. The placer had packed the blocks halo
-to halo, so the pin edge of one slice faced the die edge 4.1 um away and
-the slice pins of alc_shared faced the other slice across 4.0 um, and over
-20,000 routing cells overflowed (its fifth-iteration congestion report
-lists no more). The blocks take M1 to M6 over their area and M7 runs only
-vertically, so no top net can cross a block from side to side. The second
-run places the blocks by hand on a 655 by 549 um die (syn/macro_place.tcl):
-the slices side by side with their pin edges facing across a 50 um
-channel, alc_shared above the channel with its slice pins facing it, and
-the top ports on the north edge. Its global route ended with no overflow
-on any layer (757,528 um of wire, 5,402 nets), and its detailed route,
-with six threads and 15.4 GB, ended its second pass with 278 violations, from 4,329 after its first. It was stopped there at the end of
-the working time, so the top has no unrouted-net, violation or slack
-figure, and the top port latencies of doc/implementation.rst section 3
-are still unmeasured.
+The top was laid out twice on the saved blocks (`make pnr-top`). The
+first run, with the blocks placed by the macro placer on a die of 723.4 um
+sized from utilization, was stopped in global route at its sixth extra
+iteration. The placer had packed the blocks halo to halo, so the pin edge
+of one slice faced the die edge 4.1 um away and the slice pins of
+alc_shared faced the other slice across 4.0 um, and over 20,000 routing
+cells overflowed (its fifth-iteration congestion report lists no more).
+The blocks take M1 to M6 over their area and M7 runs only vertically, so no
+top net can cross a block from side to side.
+
+The second run places the blocks by hand on a 655 by 549 um die
+(syn/macro_place.tcl): the slices side by side with their pin edges facing
+across a 50 um channel, alc_shared above the channel with its slice pins
+facing it, and the top ports on the north edge. It finished in 120.8
+minutes with six threads and 16.3 GB at its peak (`make pnr-top
+PNR_CORES=6`). Global route ended with no overflow, and detailed route
+went from 4,329 violations after its first pass to none after its fourth.
+The level has 3,096 cells and the 3 blocks at 58.5% utilization, 0
+unrouted nets, 0 router violations and 0 DRC entries. Hold is met at both
+corners (+161.8 ps WC, +193.5 ps BC), and so is setup on every path
+between the blocks (worst +127.4 ps WC, into rd_ready_i of alc_shared).
+Setup misses at the output ports of the top, by 635.2 ps at WC and 425.9
+ps at BC, so `make pnr-check` fails on this level. The worst is
+m_axi_wdata_o[100]: the top tree reaches the clock pin of alc_shared at
+293.6 ps, the block's own clock-to-output takes 876.4 ps, and the top adds
+691.3 ps of wire and buffers, the last 431.2 ps on the net from the port
+buffer to the pin. Against that, the port budget leaves 1,226 ps (the
+period plus the 150 ps port latency, less the 750 ps output delay and 50
+ps of uncertainty). Closing it needs the AXI4 output registers of
+alc_shared nearer its pins on the north edge, or an output budget that
+counts the top tree, and the top laid out again. This is the second
+attempt, so the miss stands with these figures.
 
 16.2 16-core timing only estimated
 ----------------------------------
@@ -3275,8 +3289,11 @@ saved timing models give 366.6 ps for the latest slice register at WC and
 186.8 ps for the largest hold time of a slice input at BC, which the
 alc_shared block now uses (doc/implementation.rst section 3). The ports of
 the top count from 400 ps and 150 ps, from the alc_shared models with an
-estimate of the top tree in front of them. The top run times every path
-between the blocks again from the saved timing models and its own tree.
+estimate of the top tree in front of them, 40 ps at WC. The top layout
+measured 293.6 ps at WC from its clock port to the clock pin of
+alc_shared, and its output ports miss setup by up to 635.2 ps (16.1).
+Every path between the blocks met in that run, timed from the saved
+models and the top's own tree.
 
 16.4 Cells of the port registers
 --------------------------------

@@ -142,7 +142,11 @@ with no wires and an ideal clock.
 | alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` |
 | alc_shared block layout: time and peak memory, 6 threads | 112.9 minutes, 17.7 GB | | `make pnr-shared PNR_CORES=6` |
 | alc_shared block layout, first run without a hold margin, not saved | 46,320 cells, 0 unrouted nets, 0 router DRC violations, setup +309.3 and +488.6 ps, hold +53.9 and -36.6 ps, missed at BC (16.1), 135.5 minutes, 18.3 GB | at most 60,000 cells, 0 | `make pnr-shared PNR_CORES=6` before the port latencies were read from the saved models |
-| top layout | not finished: the first run, blocks placed by the macro placer, stopped in global route with over 20,000 overflowing routing cells; the second, blocks placed by hand, routed globally with no overflow and was stopped in detailed route with 278 violations after its second pass, 15.4 GB (16.1) | 0 | `make pnr-top PNR_CORES=6` |
+| top layout: cells, macros, utilization | 3,096 cells, 3 blocks, 58.5% of a 655 by 549 µm die | at most 60,000 cells | `make pnr-top` |
+| top layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-top` |
+| top layout: worst setup and hold slack, WC and BC | setup -635.2 and -425.9 ps at the AXI4 and AXI4-Lite output ports, +127.4 ps at WC on the worst path between blocks, hold +161.8 and +193.5 ps, missed (16.1) | 0 | `make pnr-top` |
+| top layout: time and peak memory, 6 threads | 120.8 minutes, 16.3 GB | | `make pnr-top PNR_CORES=6` |
+| top layout, first run with the blocks placed by the macro placer, stopped | over 20,000 routing cells overflowing in global route, blocks packed against each other and the die edge (16.1) | | `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
@@ -163,9 +167,10 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout not finished: in both runs on the present RTL the alc_slice block
-  misses hold at BC at input pins of the alc_siso block, by 1.6 ps at best,
-  and the top layout has not finished: its second run, with the blocks placed by hand, routed globally with no overflow and was stopped in detailed route with 278 violations after its second pass (16.1).
+- Layout misses at two levels: in both runs on the present RTL the alc_slice
+  block misses hold at BC at input pins of the alc_siso block, by 1.6 ps at
+  best, and the top misses setup at its AXI4 and AXI4-Lite output ports by
+  635.2 ps at WC, while every path between the blocks meets (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
 - Block port latencies estimated: the saved alc_slice block was laid out
