@@ -111,8 +111,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # behind the ports, which are those of alc_shared, at the top tree latency
 # of its clock pin plus its own. The saved timing models of alc_shared give
 # its own part, 363.7 ps at the latest (WC) and 144.2 ps at the earliest
-# (BC). The top tree in front of it is not yet measured, so IN adds about
-# 40 ps to the WC figure and OUT takes the BC figure, rounded up.
+# (BC). IN adds about 40 ps of top tree to the WC figure and OUT takes the
+# BC figure, rounded up. The layout of the top measured 293.6 ps (WC) from
+# the clock port to the clock pin of alc_shared, so IN is short by about
+# 250 ps.
 export ALC_PORT_LATENCY_IN  = 400
 export ALC_PORT_LATENCY_OUT = 150
 endif

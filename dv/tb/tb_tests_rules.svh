@@ -60,6 +60,13 @@ class tb_tests_rules extends tb_tests_cov;
     if (data != 0) env.axil.write(ALC_REG_IRQ_STATUS, data);
   endtask
 
+  // only the given interrupt enables, with every status bit cleared between
+  task enable_only(logic [31:0] bits);
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
+    clear_irq_status();
+    env.axil.write(ALC_REG_IRQ_ENABLE, bits);
+  endtask
+
   // ==========================================================================
   // Reserved bits after writes of all ones
   // ==========================================================================
@@ -330,7 +337,8 @@ class tb_tests_rules extends tb_tests_cov;
   // which this task starts, and trace_edges may record that rise only after
   // the mark is taken. The rise is therefore the first one after the cycle in
   // which the address and data were accepted.
-  task timed_write(input logic [15:0] addr, input logic [31:0] data, output longint rise);
+  task timed_write(input logic [15:0] addr, input logic [31:0] data, output longint rise,
+                   input logic [3:0] strb = 4'hF, input int expect_resp = 0);
     int     resp;
     int     mark;
     longint accepted;
@@ -338,12 +346,15 @@ class tb_tests_rules extends tb_tests_cov;
     mark = lite_b_rise.size();
     fork
       env.axil.send_aw(addr);
-      env.axil.send_w(data);
+      env.axil.send_w(data, strb);
     join
     accepted = cif.cycle;
     env.axil.take_b(resp, 3);
     env.axil.lock.put();
-    if (resp != 0) tb_error($sformatf("write %h = %h: BRESP %0d", addr, data, resp));
+    if (resp != expect_resp) begin
+      tb_error($sformatf("write %h = %h strobe %b: BRESP %0d, expected %0d", addr, data, strb,
+                         resp, expect_resp));
+    end
     rise = -1;
     for (int i = mark; i < lite_b_rise.size(); i++) begin
       if (lite_b_rise[i] > accepted) begin
@@ -392,9 +403,7 @@ class tb_tests_rules extends tb_tests_cov;
     longint t;
     int     resp;
     int     mark;
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, enable);
+    enable_only(enable);
     mark = record_b_cycle.size();
     env.submit(job, 0);
     next_record_b(mark, 20000, t, resp);
@@ -506,9 +515,7 @@ class tb_tests_rules extends tb_tests_cov;
     tb_job  job;
 
     // read delay on IRQ_STATUS.RECORD
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, IRQ_RECORD);
+    enable_only(IRQ_RECORD);
     env.submit(rule_job(0), 0);
     start_stream(ALC_REG_IRQ_STATUS);
     wait_irq_high(20000);
@@ -519,9 +526,7 @@ class tb_tests_rules extends tb_tests_cov;
     env.drain_records();
 
     // completion ring PROD in cycle t + 2
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, IRQ_RECORD);
+    enable_only(IRQ_RECORD);
     mark = record_b_cycle.size();
     env.submit(rule_job(0), 0);
     start_stream(ALC_REG_CRING_BASE + ALC_RING_PROD);
@@ -538,9 +543,7 @@ class tb_tests_rules extends tb_tests_cov;
     env.drain_records();
 
     // HALTED in cycle r - 1 when RING_HALT rises in cycle r
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h4);
+    enable_only(32'h4);
     env.mem.set_fixed(200);
     job        = rule_job(0);
     job.inject = ALC_ST_DESC_READ_ERR;
@@ -616,9 +619,7 @@ class tb_tests_rules extends tb_tests_cov;
 
     // ABORT_DONE four cycles after the last record of a decoding job
     block = ring_reg(1, 0);
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << 1);
+    enable_only(32'h10 << 1);
     job           = long_job(1, env.profiles[1].n_couples);
     job.may_abort = 1'b1;
     env.submit(job, 1);
@@ -666,9 +667,7 @@ class tb_tests_rules extends tb_tests_cov;
       end
       for (int r = 0; r < ALC_NUM_RINGS; r++) begin
         block = ring_reg(r, 0);
-        env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-        clear_irq_status();
-        env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << r);
+        enable_only(32'h10 << r);
         timed_write(block + ALC_RING_CTRL, 32'h3, rise);
         env.wait_cycles(8);
         if (rise >= 0) begin
@@ -1061,9 +1060,7 @@ class tb_tests_rules extends tb_tests_cov;
   endfunction
 
   task hold_begin(int abort_ring);
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << abort_ring);
+    enable_only(32'h10 << abort_ring);
     env.axil.write(ALC_REG_CTRL, 32'h1);
   endtask
 

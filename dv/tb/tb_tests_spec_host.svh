@@ -476,9 +476,7 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     env.drain_records();
 
     // the abort
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h10 << r);
+    enable_only(32'h10 << r);
     written = env.cring_region.write_bytes;
     timed_write(ring_reg(r, ALC_RING_CTRL), ctrl_value, rise);
     env.wait_cycles(8);

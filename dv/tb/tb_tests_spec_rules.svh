@@ -41,12 +41,6 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     env.wait_cycles(2);
   endtask
 
-  task enable_only(logic [31:0] bits);
-    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0);
-    clear_irq_status();
-    env.axil.write(ALC_REG_IRQ_ENABLE, bits);
-  endtask
-
   // irq_o low in every cycle from first to last
   function void check_low(longint first, longint last, string what);
     for (longint c = first; c <= last; c++) begin
@@ -66,37 +60,7 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     else tb_info($sformatf("%s: irq_o high from t + %0d", what, high - event_cycle));
   endfunction
 
-  // Register write with the given strobes and expected response. Returns
-  // the cycle in which BVALID rose.
-  task strobe_timed_write(input logic [15:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, input int expect_resp, output longint rise);
-    int     resp;
-    int     mark;
-    longint accepted;
-    env.axil.lock.get();
-    mark = lite_b_rise.size();
-    fork
-      env.axil.send_aw(addr);
-      env.axil.send_w(data, strb);
-    join
-    accepted = cif.cycle;
-    env.axil.take_b(resp, 3);
-    env.axil.lock.put();
-    if (resp != expect_resp) begin
-      tb_error($sformatf("write %h = %h strobe %b: BRESP %0d, expected %0d", addr, data, strb,
-                         resp, expect_resp));
-    end
-    rise = -1;
-    for (int i = mark; i < lite_b_rise.size(); i++) begin
-      if (lite_b_rise[i] > accepted) begin
-        rise = lite_b_rise[i];
-        break;
-      end
-    end
-    if (rise < 0) tb_error($sformatf("write %h: no BVALID rise seen", addr));
-  endtask
-
-  task wait_record_aw(input int mark, input int max_cycles, output longint at);
+  task wait_traced_record_aw(input int mark, input int max_cycles, output longint at);
     int waited;
     waited = 0;
     while (record_aw_cycle.size() <= mark && waited < max_cycles) begin
@@ -386,7 +350,7 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     aw_mark = record_aw_cycle.size();
     b_mark  = record_b_cycle.size();
     env.submit(job, r);
-    wait_record_aw(aw_mark, 40_000, aw);
+    wait_traced_record_aw(aw_mark, 40_000, aw);
     rise = -1;
     if (aw >= 0) begin
       if (cring_off) env.axil.write(cring_reg(ALC_RING_CTRL), 32'h0);
@@ -461,8 +425,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     what = $sformatf("ring %0d CTRL", r);
     enable_only(32'h10 << r);
     from = cif.cycle;
-    strobe_timed_write(ring_reg(r, ALC_RING_CTRL), 32'hFFFF_FF02, 4'b1110, 0, rise);
-    strobe_timed_write(ring_reg(r, ALC_RING_CTRL), 32'h0000_0000, 4'b1110, 0, rise);
+    timed_write(ring_reg(r, ALC_RING_CTRL), 32'hFFFF_FF02, rise, 4'b1110, 0);
+    timed_write(ring_reg(r, ALC_RING_CTRL), 32'h0000_0000, rise, 4'b1110, 0);
     env.wait_cycles(200);
     check_low(from, cif.cycle - 1, $sformatf("%s without lane 0", what));
     env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h1);
@@ -476,7 +440,7 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
 
     // lane 0 alone
     enable_only(32'h10 << r);
-    strobe_timed_write(ring_reg(r, ALC_RING_CTRL), 32'hFFFF_FF03, 4'b0001, 0, rise);
+    timed_write(ring_reg(r, ALC_RING_CTRL), 32'hFFFF_FF03, rise, 4'b0001, 0);
     env.wait_cycles(8);
     if (rise >= 0) begin
       check_rise(rise, 2, $sformatf("%s lane 0 alone", what));
@@ -554,7 +518,7 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     aw_mark = record_aw_cycle.size();
     b_mark  = record_b_cycle.size();
     env.submit(rule_job(0, ALC_ST_BAD_LENGTH), 1);
-    wait_record_aw(aw_mark, 20_000, aw);
+    wait_traced_record_aw(aw_mark, 20_000, aw);
     env.axil.write(cring_reg(ALC_RING_CTRL), 32'h0);
     env.axil.read_check(cring_reg(ALC_RING_STATUS), CRING_WRITING, CRING_WRITING);
     size_refused(ALC_REG_CRING_BASE, 32'(env.cring_log2), 32'(env.cring_cons),
