@@ -64,6 +64,19 @@ puts $report [format "%-14s %d" unrouted_nets $unrouted]
 # Worst setup and hold slack per corner
 # ----------------------------------------------------------------------------
 
+# A hold repair margin on the clock pin of alc_siso in the slice layout
+# (syn/alc_slice/constraint.sdc) only steers the repair, so it is taken off
+# here and the pins of the block are checked with the clock's own
+# uncertainty, like every other path.
+if {[info exists ::env(ALC_SISO_HOLD_MARGIN)] && $::env(ALC_SISO_HOLD_MARGIN) > 0} {
+  set siso_clock_pins [get_pins -quiet -of_objects \
+    [get_cells -quiet -hierarchical -filter "ref_name == alc_siso" *] -filter "name == clk_i"]
+  if {[llength $siso_clock_pins] > 0} {
+    unset_clock_uncertainty -hold $siso_clock_pins
+    puts "signoff: hold repair margin at [llength $siso_clock_pins] alc_siso clock pin taken off"
+  }
+}
+
 # A corner without a constrained path is written as none, which the check
 # reads as a failure.
 foreach corner $::env(CORNERS) {

@@ -62,16 +62,36 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
 # Clock tree latency (ps) of the registers on the far side of the ports,
-# for the port delays of constraint.sdc: the latest (WC) launches the
-# inputs and the earliest (BC) captures the outputs. Every port of the block
-# is a register, and so is every port of alc_shared that faces it. The top
-# balances its tree at the clock pins of the blocks, so the far registers
-# are taken to sit at the latency of this block's own port registers, read
-# from the first tree of this level: about 430 ps at WC for the registers
-# fed from inputs and about 250 ps at BC for those that drive outputs. The
-# top level times these paths again from the timing models of both blocks.
-# Only the layout sets them; the synthesis builds keep an ideal clock.
+# for the port delays of syn/constraint.sdc. Every port of the block is a
+# register, and so is every port of alc_shared that faces it. The top
+# balances its tree at the clock pins of the blocks (CTS_ARGS of
+# syn/config.mk), so the far registers sit behind this block's clock pin at
+# the latency that the saved timing models of alc_shared
+# (syn/blocks/alc_shared) give. The last layout of the top measured 293.6 ps
+# at WC from its clock port to the clock pin of alc_shared; the arrival at
+# the slice pins of that run was not kept, so the difference between the
+# two pins is taken as zero, as the balanced tree intends.
+# - IN (WC launch): the latest register of alc_shared, max_clock_tree_path
+#   of alc_shared_WC.lib, 381.5 ps, rounded up.
+# - OUT (BC capture): the largest hold constraint of an input of alc_shared
+#   that faces a slice, in alc_shared_BC.lib, is 181.7 ps after its clock
+#   pin (wr_beat_i), so an output here must reach alc_shared 181.7 ps after
+#   its clock pin. The SDC asks for the latency plus the 10 ps hold
+#   uncertainty plus the 10 ps of the negative minimum output delay, so the
+#   latency is 181.7 - 20 ps, rounded up.
+# Inputs count from the WC figure and outputs from the BC one, so the port
+# hold budgets of this level are optimistic by the WC-to-BC spread of the
+# far tree; the top times the hold of every path between the blocks again
+# from the saved models of both, at both corners.
+# Only the layout sets them; the synthesis builds keep an ideal
+# clock.
 ifneq ($(ALC_BLOCK_NICKNAME),)
-export ALC_PORT_LATENCY_IN  = 430
-export ALC_PORT_LATENCY_OUT = 250
+export ALC_PORT_LATENCY_IN  = 385
+export ALC_PORT_LATENCY_OUT = 165
+
+# The layout reads the slice SDC, which adds the hold repair margin at the
+# alc_siso clock pin (ps) to the common rules.
+export SDC_FILE             = $(ALC_HOME)/syn/alc_slice/constraint.sdc
+export ALC_COMMON_SDC       = $(ALC_HOME)/syn/constraint.sdc
+export ALC_SISO_HOLD_MARGIN = 20
 endif
