@@ -178,9 +178,12 @@ module tb_top
   end
 
   // While reset is low and for two cycles after it rises, no ready or valid
-  // output of either bus port may be high.
+  // output of either bus port may be high. The first edge is left out. The
+  // port flops sit on the synchronized reset, and where its random start
+  // value already reads as asserted they see no reset edge, so the simulator
+  // clears them only at that edge, where silicon holds them by level.
   always @(posedge clk) begin
-    if (!cif.rst_n || cycles_out_of_reset < 2) begin
+    if (cif.cycle > 0 && (!cif.rst_n || cycles_out_of_reset < 2)) begin
       if (axil.awready || axil.wready || axil.bvalid || axil.arready || axil.rvalid ||
           axi.awvalid || axi.wvalid || axi.bready || axi.arvalid || axi.rready) begin
         tb_error("bus port ready or valid high in or just after reset");
