@@ -35,7 +35,9 @@ level uses the rules of syn/constraint.sdc: one 533 MHz clock (1,876 ps),
 50 ps of setup and 10 ps of hold uncertainty, and 750 ps of every port
 cycle given to the far side. alc_shared reads those rules through
 syn/alc_shared/constraint.sdc, which gives the ports that are also ports of
-the top delays of their own.
+the top delays of their own. The layout of alc_slice reads them through
+syn/alc_slice/constraint.sdc, which adds a hold repair margin at the clock
+pin of the alc_siso block (section 3).
 
 2. Layout levels
 ================
@@ -63,8 +65,8 @@ are listed below.
        registers towards the slices
      - make pnr-shared
    * - top
-     - the alc_slice block twice and the alc_shared block once, no logic of
-       its own
+     - the alc_slice block twice, the alc_shared block once and the port
+       register stage
      - make pnr-top
 
 Each level is synthesized on its own with the level below as a macro. A
@@ -106,9 +108,12 @@ of each level are listed below.
      - source
    * - alc_slice
      - all
-     - 430
-     - 250
-     - the port registers of the first slice tree
+     - 385
+     - 165
+     - the saved alc_shared timing models: the latest register of the
+       block (381.5 ps at WC), and the largest hold time of an alc_shared
+       input that faces a slice (181.7 ps at BC) less the 20 ps of hold
+       uncertainty and minimum output delay
    * - alc_shared
      - towards the slices
      - 370
@@ -130,10 +135,19 @@ of each level are listed below.
      - the alc_shared registers behind the ports (363.7 and 144.2 ps) with
        about 40 ps of top tree added at WC
 
-The alc_slice figures are estimates from a tree of an earlier RTL, because
-the saved slice block was laid out with them. The alc_shared figures come
-from saved timing models, and the top level times every path between the
-blocks again from those models and its own tree.
+The block figures come from saved timing models of the block on the far
+side. The top balances its tree at the clock pins of the blocks, so the
+difference between the pin arrivals of two blocks is taken as zero. The last
+top layout measured 293.6 ps at WC from the clock port to the pin of
+alc_shared, and did not keep the arrival at the slice pins. The top figures
+are estimates of the top tree in front of the alc_shared registers.
+
+Inputs count from the WC latency of the far registers and outputs from the
+BC one, so the port hold budgets of every block level are optimistic by the
+WC-to-BC spread of the far tree (for the latest alc_shared register, 381.5
+ps at WC and 233.9 ps at BC in its saved models). The hold of every path between the blocks is closed by the timing
+run of the parent level instead, which times those paths from the saved
+models of both blocks and its own tree, at WC and at BC.
 
 The alc_shared block also repairs hold to 20 ps above zero
 (HOLD_SLACK_MARGIN in syn/alc_shared/config.mk). Its first layout, repaired
@@ -141,11 +155,22 @@ to zero on estimated wires, missed hold at BC by 36.6 ps on the extracted
 wires of signoff. With the margin, its worst BC hold is +22.8 ps
 (make pnr-shared).
 
+The alc_slice layout missed hold at BC by 1.6 ps on paths from the
+alc_core_ctrl registers into input pins of the alc_siso block, whose BC
+model asks up to 116.2 ps of hold there. A margin for every path, as in
+alc_shared, adds buffers on thousands of paths and at 5 ps made that miss
+worse (-5.1 ps). The slice therefore repairs hold against 20 ps more
+uncertainty at the alc_siso clock pin alone (ALC_SISO_HOLD_MARGIN in
+syn/alc_slice/config.mk, applied by syn/alc_slice/constraint.sdc).
+syn/signoff.tcl takes that margin off again, so signoff checks the clock's
+own 10 ps there as everywhere else.
+
 4. Clock tree of the top
 ========================
 
-The top holds no registers, so its tree reaches only the clock pins of the
-three blocks, and it is balanced at those pins. The port delays of both
+The registers of the top are its port register stage, so its tree reaches
+those and the clock pins of the three blocks, and it is balanced at the
+block pins. The port delays of both
 blocks assume that the registers on the two sides of a port see the same
 pin arrival and sit at similar latencies inside their blocks.
 

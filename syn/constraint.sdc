@@ -33,11 +33,12 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 # The logic on the far side of a port runs on the same clock tree as this
 # level, so port delays count from virtual clocks that carry the tree
 # latency of the level (ps, from its config; 0 where no clock tree is
-# built). Input arrivals count from the latest latency (WC), so that input
-# hold holds at both corners after the tree is built, and output demands
-# from the earliest (BC), so that the hold of the capturing flop holds at
-# both corners. Setup is pessimistic by the spread. The latency is a source
-# latency, because the flow propagates every clock after the tree is built
+# built). Input arrivals count from the latest latency (WC) and output
+# demands from the earliest (BC). That is pessimistic for setup, but
+# optimistic for hold on both sides by the WC-to-BC spread of the far tree,
+# so the hold of the paths between blocks is closed by the timing run of the
+# parent level on the saved block models, at both corners. The latency is a
+# source latency, because the flow propagates every clock after the tree is built
 # and drops the ideal latency of a propagated clock. Before the tree is
 # built, the registers of the level see the same latency as the inputs.
 set port_latency_in  [expr {[info exists ::env(ALC_PORT_LATENCY_IN)]  ? $::env(ALC_PORT_LATENCY_IN)  : 0}]
