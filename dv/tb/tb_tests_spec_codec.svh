@@ -16,6 +16,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
   int clip_steps;
   int saturated_llrs;
   int chan_errors;
+  int longest_n;
 
   function new(tb_env env, virtual tb_clk_if cif);
     super.new(env, cif);
@@ -61,6 +62,27 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     int n;
     n = limit;
     while (n > ALC_MIN_COUPLES && ((prof.circ_valid >> (n % prof.period)) & 1) == 0) n--;
+    return n;
+  endfunction
+
+  // Largest N at or below limit with a DVB-RCS circulation row
+  function int dvb_top_n(int limit);
+    tb_profile prof;
+    prof = new();
+    prof.set_dvb_rcs(ALC_MIN_COUPLES);
+    return top_valid_n(prof, limit);
+  endfunction
+
+  // Largest DVB-RCS N the build accepts
+  function int build_top_n();
+    return dvb_top_n(env.max_couples);
+  endfunction
+
+  // DVB-RCS N one couple past a multiple of the window, below the top
+  function int one_past_window(int window);
+    int n;
+    n = ((build_top_n() - 2) / window) * window + 1;
+    while (dvb_top_n(n) != n) n -= window;
     return n;
   endfunction
 
@@ -259,6 +281,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     end
     count_extremes(job);
     chan_errors += int'(job.exp_rec[2][31:16]);
+    if (job.n_couples > longest_n) longest_n = job.n_couples;
     if (verbose) begin
       tb_info($sformatf("%s: %s, record %h %h", what, job.describe(), job.exp_rec[2],
                         job.exp_rec[3]));
@@ -303,8 +326,11 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     int        profile_n[ALC_NUM_PROFILES];
     tb_profile prof;
 
-    sizes = '{ALC_MIN_COUPLES, env.max_couples, env.max_couples - 1, env.max_couples - 3,
-              env.max_couples - 5, env.max_couples - 6, env.max_couples - 4, ALC_MIN_COUPLES + 2};
+    // the six largest N of the build with a row, one per row
+    sizes[0]                    = ALC_MIN_COUPLES;
+    sizes[ALC_NUM_PROFILES - 1] = ALC_MIN_COUPLES + 2;
+    sizes[1]                    = build_top_n();
+    for (int p = 2; p < ALC_NUM_PROFILES - 1; p++) sizes[p] = dvb_top_n(sizes[p-1] - 1);
     foreach (sizes[p]) begin
       prof = dvb_profile(sizes[p], p != 0);
       prof.window64 = p % 2;
@@ -369,14 +395,20 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
   // Each N is placed against the window: shorter than one, exactly one or
   // two, and one couple past them, so that the last window holds a single
   // couple. The prologues run from zero to past N, where they wrap once or
-  // more than once.
+  // more than once. The last six jobs run at the top of the build, just
+  // below it, and one couple past the last whole window of 32 and of 64.
   task test_spec_codec_windows();
     int cases[24][3];
+    int largest;
+    int below;
+    largest = build_top_n();
+    below   = dvb_top_n(largest - 1);
     cases = '{
       '{48, 0, 0},   '{48, 1, 47},  '{48, 0, 48},  '{48, 1, 49},  '{48, 0, 63},  '{48, 1, 64},
       '{64, 0, 64},  '{64, 1, 49},  '{65, 0, 1},   '{65, 1, 63},  '{96, 0, 47},  '{96, 1, 0},
       '{97, 0, 49},  '{97, 1, 64},  '{127, 0, 63}, '{127, 1, 1},  '{129, 0, 0},  '{129, 1, 47},
-      '{1023, 0, 33}, '{1023, 1, 64}, '{1024, 0, 64}, '{1024, 1, 0}, '{993, 0, 64}, '{961, 1, 32}
+      '{below, 0, 33}, '{below, 1, 64}, '{largest, 0, 64}, '{largest, 1, 0},
+      '{one_past_window(32), 0, 64}, '{one_past_window(64), 1, 32}
     };
     foreach (cases[i]) begin
       tb_profile prof;
@@ -416,7 +448,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
 
   task test_spec_codec_masks();
     int sizes[2];
-    sizes = '{env.max_couples, 100};
+    sizes = '{build_top_n(), 100};
     for (int p = 0; p < 2; p++) begin
       tb_profile prof;
       prof = dvb_profile(sizes[p], p == 0);
@@ -544,9 +576,11 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     tb_profile prof;
     int        mixed[ALC_MAX_ITER];
     int        zero_halves;
-    mixed = '{31, 0, 1, 30, 2, 29, 16, 15, 17, 8, 24, 3, 28, 4, 27, 5};
+    int        largest;
+    mixed   = '{31, 0, 1, 30, 2, 29, 16, 15, 17, 8, 24, 3, 28, 4, 27, 5};
+    largest = build_top_n();
     for (int p = 0; p < 4; p++) begin
-      prof = dvb_profile((p < 3) ? ALC_MIN_COUPLES : 752, p == 3);
+      prof = dvb_profile((p < 3) ? ALC_MIN_COUPLES : largest, p == 3);
       case (p)
         0: foreach (prof.scale[i]) prof.scale[i] = 31;
         1: foreach (prof.scale[i]) prof.scale[i] = 0;
@@ -562,7 +596,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
       int          p;
       tb_rx_kind_e kind;
       p    = j % 4;
-      job  = codec_job(p, (p < 3) ? ALC_MIN_COUPLES : 752, (j < 8) ? 0 : 1, ALC_MAX_ITER,
+      job  = codec_job(p, (p < 3) ? ALC_MIN_COUPLES : largest, (j < 8) ? 0 : 1, ALC_MAX_ITER,
                        ALC_ES_OFF, 8, (j % 3 == 0) ? 63 : 4, 1 + j % 2, ALC_REENC_MOTHER,
                        (j < 4) ? TB_STIM_NOISELESS : TB_STIM_NOISY, 64);
       kind = (j >= 4 && j < 8) ? TB_RX_SATURATED : TB_RX_KEEP;
@@ -606,9 +640,11 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
   // value.
   task test_spec_codec_llr();
     tb_profile prof;
-    prof = dvb_profile(ALC_MIN_COUPLES, 1'b0);
+    int        largest;
+    largest = build_top_n();
+    prof    = dvb_profile(ALC_MIN_COUPLES, 1'b0);
     env.program_profile(0, prof);
-    prof = dvb_profile(997, 1'b1);
+    prof = dvb_profile(largest, 1'b1);
     prof.set_mask(3, 7, 32'h7F, 32'h55, 32'h01, 32'h22, 32'h48, 32'h10);
     env.program_profile(1, prof);
 
@@ -620,7 +656,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
                           ALC_REENC_MOTHER, TB_STIM_NOISELESS),
                 $sformatf("%0d-bit saturated, %0d replicas, scale 63", width, replicas),
                 TB_RX_SATURATED);
-        run_job(codec_job(1, 997, (replicas % 2) ? 3 : 0, 1, ALC_ES_OFF, width, 1, replicas,
+        run_job(codec_job(1, largest, (replicas % 2) ? 3 : 0, 1, ALC_ES_OFF, width, 1, replicas,
                           (replicas % 2) ? ALC_REENC_PUNCTURE : ALC_REENC_MOTHER, TB_STIM_NOISY),
                 $sformatf("%0d-bit most negative, %0d replicas, scale 1", width, replicas),
                 TB_RX_MOST_NEGATIVE);
@@ -633,7 +669,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
                           TB_STIM_NOISY),
                 $sformatf("%0d-bit opposed extremes, %0d replicas", width, replicas),
                 TB_RX_OPPOSED_EXTREMES);
-        run_job(codec_job(1, 997, 0, 1, ALC_ES_OFF, width, 0, replicas, ALC_REENC_MOTHER,
+        run_job(codec_job(1, largest, 0, 1, ALC_ES_OFF, width, 0, replicas, ALC_REENC_MOTHER,
                           TB_STIM_NOISY),
                 $sformatf("%0d-bit, %0d replicas, scale 0", width, replicas), TB_RX_SATURATED);
         env.wait_idle();
@@ -657,14 +693,14 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     kinds = '{TB_RX_SATURATED, TB_RX_KEEP, TB_RX_FULL_RANGE, TB_RX_MOST_NEGATIVE};
 
     // W 32, prologue 64, scale 31 and CRC-32 at the top of the build
-    prof = dvb_profile(env.max_couples);
+    sizes[0] = build_top_n();
+    prof     = dvb_profile(sizes[0]);
     foreach (prof.scale[i]) prof.scale[i] = 31;
     prof.crc_len  = 32;
     prof.crc_poly = 32'h04C1_1DB7;
     prof.crc_init = 32'hFFFF_FFFF;
     set_corner_masks(prof);
     env.program_profile(0, prof);
-    sizes[0] = env.max_couples;
 
     // W 64 longer than N, no prologue, scale 0
     prof = dvb_profile(ALC_MIN_COUPLES, 1'b0);
@@ -734,6 +770,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     clip_steps     = 0;
     saturated_llrs = 0;
     chan_errors    = 0;
+    longest_n      = 0;
     case (name)
       "spec_codec_lengths": begin
         start();
@@ -775,6 +812,14 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
     if (name.substr(0, 10) == "spec_codec_") begin
       tb_info($sformatf("%s: %0d jobs, %0d channel errors counted", name, codec_jobs,
                         chan_errors));
+      tb_info($sformatf("%s: largest N %0d, build top %0d of %0d couples", name, longest_n,
+                        build_top_n(), env.max_couples));
+
+      // spec_codec_crc stays at N = 403 and below
+      if (name != "spec_codec_crc" && longest_n != build_top_n()) begin
+        tb_error($sformatf("%s never reached N = %0d, the largest the build accepts", name,
+                           build_top_n()));
+      end
     end
   endtask
 
