@@ -23,6 +23,7 @@ children holds one alc_acs. alc_enc contains its own alc_perm.
 .. code-block:: text
 
    alc_top
+   |-- alc_skid x 10 ------ port register stage, one per bus channel
    |-- alc_shared
    |   |-- alc_rst_sync
    |   |-- alc_csr ------------ AXI4-Lite subordinate, profile RAM
@@ -69,6 +70,16 @@ in_ready_o included, comes straight from a flop, and it passes one transfer
 per clock while its output is taken. A transfer taken while the output
 register is full and not taken waits in the second entry, and in_ready_o
 falls in the next cycle. Each crossing of an alc_skid adds one cycle.
+
+alc_top places a register stage at its ports. Each of the five AXI4-Lite and
+five AXI4 channels crosses an alc_skid, and irq_o is driven by a flop. Every
+top output then comes from a flop and every top input lands on one, which
+gives the wires between the pins and alc_shared a whole cycle. The stage
+passes one transfer per clock on every channel and adds one cycle each way.
+A request reaches alc_shared one cycle after the pin takes it, and a
+response or interrupt leaves one cycle after alc_shared drives it. The stage
+is reset by the synchronized reset from alc_shared, and none of its ready
+outputs rises before alc_shared leaves reset.
 
 Every port between alc_slice and alc_shared runs from a flop to a flop. The
 only logic on these paths sits at the capture end, in front of the flops.

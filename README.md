@@ -105,10 +105,10 @@ named here. The rows of `make synth` and `make pnr-shared-floorplan` were
 measured before alc_shared refused completion-ring BASE and SIZE writes during a
 record write (one status bit and one refusal term in alc_csr and
 alc_jobq_cmpl), and the alc_siso and alc_slice blocks do not contain that
-logic. The rows of `make perf-top` were measured on the RTL before
-alc_shared_disp and the completion-ring refusal, and the half-iteration rows
-of `make test-core` on the RTL with the registered step input of alc_siso,
-before the decode and drain views of alc_core_ctrl and the block ports were
+logic. The rows of `make perf-top` were measured on the RTL with the port
+register stage of the top. The half-iteration rows of `make test-core` were
+measured on the RTL with the registered step input of alc_siso, before the
+decode and drain views of alc_core_ctrl and the block ports were
 registered. Cell counts are from the flow's hierarchical synthesis to ASAP7
 cells. Timing before layout is estimated after OpenROAD's repair_design,
 with no wires and an ideal clock.
@@ -116,9 +116,9 @@ with no wires and an ideal clock.
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` |
-| same with two and four replicas | 988.4 and 592.6 Mbit/s | none | `make perf-top` |
-| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,819 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,906, 10,871 and 11,203 cycles | 11,500 cycles | `make perf-top` |
+| same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` |
+| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,910, 10,875 and 11,207 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 | | `make test-core` |
 | cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later | | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
@@ -195,7 +195,7 @@ run.
 - CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the
   hold costs 218 cycles against the planned 198.5 (16.10).
 - Four replicas below the port rate: with four replicas the read port carries
-  0.83 beats per clock and throughput falls to 592.6 Mbit/s (16.11).
+  0.82 beats per clock and throughput falls to 589.0 Mbit/s (16.11).
 - Coverage gaps: no coverage point on continuous assigns, no toggle coverage
   (16.12).
 - Data registers without enables: the branch and pipeline registers of alc_acs
