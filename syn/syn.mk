@@ -239,6 +239,8 @@ endef
 # checking that its sources are the ones it was laid out from. A routed
 # block whose abstract and timing models match the saved ones is left in
 # place, so that its database and logs stay for timing runs.
+# The copies keep the times of the saved files, because new times would make
+# the flow of a parent that stopped synthesize it again instead of resuming.
 # $(1) block, $(2) nickname, $(3) sources
 define pnr_restore
 	@test -f $(PNR_BLOCKS_DIR)/$(1)/sources.sha256 || \
@@ -252,9 +254,10 @@ define pnr_restore
 	    echo "pnr: $(1) kept in place, it matches $(PNR_BLOCKS_DIR)/$(1)"; \
 	  else \
 	    rm -rf $$results $$reports $$logs; mkdir -p $$results $$reports $$logs; \
-	    cp $$in/$(1).lef $$in/$(1)_WC.lib $$in/$(1)_BC.lib $$results/; \
-	    cp $$in/$(1)_WC.lib $$results/$(1)_typ.lib; \
+	    cp -p $$in/$(1).lef $$in/$(1)_WC.lib $$in/$(1)_BC.lib $$results/; \
+	    cp -p $$in/$(1)_WC.lib $$results/$(1)_typ.lib; \
 	    gunzip -c $$in/$(1).gds.gz > $$results/6_final.gds; \
+	    touch -r $$in/$(1).gds.gz $$results/6_final.gds; \
 	    cp $$in/6_signoff.rpt $$in/5_route_drc.rpt $$reports/; \
 	    if [ -f $$in/6_paths.rpt ]; then cp $$in/6_paths.rpt $$reports/; fi; \
 	    cp $$in/route_violations.txt $$logs/5_2_route.log; \
