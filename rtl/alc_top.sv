@@ -180,6 +180,13 @@ module alc_top
   logic                         m_axi_rlast;
   logic                         irq;
   logic                         irq_q;
+  logic                         axil_aw_valid;
+  logic                         axil_aw_ready;
+  logic                         axil_w_valid;
+  logic                         axil_w_ready;
+  logic                         axil_aw_busy_q;
+  logic                         axil_w_busy_q;
+  logic                         axil_b_taken;
 
   axil_addr_t                   axil_aw_in;
   axil_addr_t                   axil_aw_out;
@@ -213,8 +220,8 @@ module alc_top
     .in_valid_i (s_axil_awvalid_i),
     .in_ready_o (s_axil_awready_o),
     .in_data_i  (axil_aw_in),
-    .out_valid_o(s_axil_awvalid),
-    .out_ready_i(s_axil_awready),
+    .out_valid_o(axil_aw_valid),
+    .out_ready_i(axil_aw_ready),
     .out_data_o (axil_aw_out)
   );
 
@@ -231,10 +238,38 @@ module alc_top
     .in_valid_i (s_axil_wvalid_i),
     .in_ready_o (s_axil_wready_o),
     .in_data_i  (axil_w_in),
-    .out_valid_o(s_axil_wvalid),
-    .out_ready_i(s_axil_wready),
+    .out_valid_o(axil_w_valid),
+    .out_ready_i(axil_w_ready),
     .out_data_o (axil_w_out)
   );
+
+  // A register write is handed to alc_shared only after the response of
+  // the write before it has been taken at the port. Otherwise the B buffer
+  // would take that response while the port holds it, and the next write
+  // would act before the cycle ahead of its own BVALID.
+  assign axil_b_taken   = s_axil_bvalid_o && s_axil_bready_i;
+  assign s_axil_awvalid = axil_aw_valid && !axil_aw_busy_q;
+  assign axil_aw_ready  = s_axil_awready && !axil_aw_busy_q;
+  assign s_axil_wvalid  = axil_w_valid && !axil_w_busy_q;
+  assign axil_w_ready   = s_axil_wready && !axil_w_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_aw_busy_q <= 1'b0;
+      axil_w_busy_q  <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        axil_aw_busy_q <= 1'b1;
+      end else if (axil_b_taken) begin
+        axil_aw_busy_q <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        axil_w_busy_q <= 1'b1;
+      end else if (axil_b_taken) begin
+        axil_w_busy_q <= 1'b0;
+      end
+    end
+  end
 
   // AXI4-Lite write response
   alc_skid #(
@@ -578,6 +613,8 @@ module alc_top
   // Assertions
   // ==========================================================================
 
+  `ALC_ASSERT(a_top_axil_one_write, !(axil_b_taken && s_axil_awvalid && s_axil_awready))
+  `ALC_ASSERT_IMPLY(a_top_axil_b_owner, s_axil_bvalid, axil_aw_busy_q && axil_w_busy_q)
   `ALC_ASSERT_HANDSHAKE(a_top_aw_hold, m_axi_awvalid_o, m_axi_awready_i, {
                         m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o})
   `ALC_ASSERT_HANDSHAKE(a_top_ar_hold, m_axi_arvalid_o, m_axi_arready_i, {
