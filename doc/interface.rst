@@ -45,6 +45,15 @@ The build parameters of alc_top are listed below.
 3. Ports
 ========
 
+Every port of alc_top is registered. Each channel of both bus ports crosses
+a two-entry buffer, which drives its outputs at the port from flops and
+takes one transfer per clock, and irq_o is driven by a flop. A transfer
+taken at either side of a buffer in cycle t is presented at the other side
+from cycle t + 1, so the stage adds one cycle to every request on its way
+in and one to every response and interrupt on its way out, and leaves the
+throughput unchanged. The cycles that this specification gives at the ports
+include the stage.
+
 3.1 Clock, reset and interrupt
 ------------------------------
 
@@ -68,7 +77,7 @@ The clock, reset and interrupt ports are listed below.
    * - irq_o
      - out
      - 1
-     - level interrupt, high while any enabled IRQ_STATUS bit is set
+     - level interrupt, high in every cycle that follows one with an enabled IRQ_STATUS bit set
 
 3.2 AXI4-Lite subordinate
 -------------------------
@@ -181,12 +190,13 @@ disables every ring and profile, and abandons every job without a record.
 The profile tables are RAM and keep no defined value through reset, so
 software writes every table word of a profile before enabling it.
 
-Every ready and valid output of both bus ports is low while rst_ni is low.
-The reset is released through a two-stage synchronizer, and the ready
-outputs are registered behind it, so they rise at the third rising clock
-edge after rst_ni rises. A request presented in the first cycle after rst_ni
-rises is held by the requester and accepted then. The AXI4 subordinate must
-be reset together with the block, because transfers in flight are abandoned.
+Every ready and valid output of both bus ports and irq_o is low while
+rst_ni is low. The reset is released through a two-stage synchronizer, and
+the port registers of section 3 are reset behind it, so the ready outputs
+rise at the third rising clock edge after rst_ni rises. A request presented
+in the first cycle after rst_ni rises is held by the requester and accepted
+then. The AXI4 subordinate must be reset together with the block, because
+transfers in flight are abandoned.
 
 5. Registers
 ============
@@ -272,8 +282,10 @@ offsets return SLVERR.
 Bits that section 5 does not name are reserved. They read as zero and ignore
 writes, except in the profile table words (section 5.5). Those are RAM words
 that return all 32 bits as last written, and the block ignores their reserved
-bits, which software writes as zero. An accepted write takes effect in the
-cycle in which its BVALID rises.
+bits, which software writes as zero. Writes are acted on one at a time,
+each only after the response of the write before it has been taken at the
+port, and an accepted write takes effect in the cycle before the one in
+which its BVALID rises.
 
 5.2 Global registers
 --------------------
@@ -385,40 +397,56 @@ above. NOT_CONVERGED is not an error. Only ERR_STATUS.VALID acts on a write.
 Writes to OVERFLOW and CODE have no effect, and CODE, ERR_INFO and ERR_TAG
 keep the captured record after VALID is cleared until the next capture.
 
+A record is captured when its write succeeds, in the cycle in which RECORD
+and JOB_ERR are set. A record whose write fails sets CWRITE_ERR, CWERR_SLOT
+and CWERR_TAG at the failing response and is captured only by the retry that
+succeeds, so ERR_TAG always names a record that software can read from the
+completion ring. A retry that fails again captures nothing.
+
 A write to CWERR_SLOT returns OKAY. It clears PENDING and retries the record
 only when PENDING is set and the write carries a 1 in bit 31 with WSTRB[3]
 set. Any other write to CWERR_SLOT has no effect.
 
-irq_o is formed from IRQ_STATUS and IRQ_ENABLE without a register, so a write
-to either register changes irq_o in the cycle in which its BVALID rises. An
-event sets its IRQ_STATUS bit, and irq_o with it when the bit is enabled, in
-the cycle given below, counted from cycle t of the event. A write response on
-the AXI4 manager port is taken in the cycle in which BVALID and BREADY are
-both high.
+irq_o is registered from IRQ_STATUS and IRQ_ENABLE and follows them one
+cycle later, so a write to either register changes irq_o in the cycle in
+which its BVALID rises. An event sets its IRQ_STATUS bit in the cycle given
+below, counted from cycle t of the event, and irq_o rises one cycle later
+when the bit is enabled. A write response on the AXI4 manager port is taken
+in the cycle in which BVALID and BREADY are both high at the port.
 
 .. list-table:: Interrupt latency
    :header-rows: 1
 
    * - bit
      - event in cycle t
-     - IRQ_STATUS and irq_o set in cycle
+     - IRQ_STATUS set in cycle
+     - irq_o high from cycle
    * - RECORD, JOB_ERR
      - the write response of a record is taken with BRESP OKAY
-     - t + 3
+     - t + 4
+     - t + 5
    * - CWRITE_ERR
      - the write response of a record is taken with another BRESP
-     - t + 3
+     - t + 4
+     - t + 5
    * - ABORT_DONE
      - the write response of the last record of the aborting ring is taken, and no descriptor read of the ring is outstanding
-     - t + 4
+     - t + 5
+     - t + 6
+   * - ABORT_DONE
+     - the last beat of the last outstanding descriptor read of the aborting ring is taken, and the write response of every record of the ring has been taken by cycle t
+     - t + 8
+     - t + 9
    * - ABORT_DONE
      - BVALID rises for the CTRL write that requests the abort, and the ring has no descriptor read outstanding and no passed descriptor without a written record
+     - t + 1
      - t + 2
    * - RING_HALT
      - STATUS.HALTED of the ring is set
      - t + 1
+     - t + 2
 
-The completion ring's PROD advances in cycle t + 2 of a RECORD event. The
+The completion ring's PROD advances in cycle t + 3 of a RECORD event. The
 error capture, CWERR_SLOT and, for ABORT_DONE, the ring's CTRL change in the
 same cycle as IRQ_STATUS.
 
@@ -1026,13 +1054,13 @@ The outcomes where requests meet on one resource are listed below.
      - the new limit applies to the running jobs with their counts kept, so a job whose count already reaches it is aborted with TIMEOUT, and 0 holds every count
    * - register access in the first cycle after reset
      - held off by the ready signals until the third clock edge after rst_ni rises, then accepted (section 4)
-   * - IRQ_STATUS bit cleared by software in the cycle its event sets it
+   * - IRQ_STATUS bit cleared by a write whose BVALID rises in the cycle after its event sets the bit
      - the bit stays set
-   * - ERR_STATUS cleared by software in the cycle an error record is captured
+   * - ERR_STATUS cleared by a write whose BVALID rises in the cycle after an error record is captured
      - the new record is captured, VALID is set and OVERFLOW is clear
-   * - ring CTRL written in the cycle the abort of that ring finishes
+   * - ring CTRL write whose BVALID rises in the cycle after the abort of that ring finishes
      - the ring ends disabled with ABORT clear, whatever the write held
-   * - AXI4-Lite read and write of the same register in one cycle
+   * - AXI4-Lite read and write of the same register taken at the port in one cycle
      - the order is free, and the read returns the value before or after the write
    * - several cores writing records
      - records are written in the order they reach the job queue, not in descriptor order
@@ -1054,13 +1082,10 @@ beats per job.
 
 The throughput at this point was measured with 8-bit LLRs at rate 1/3, early
 stop off, a 200-cycle memory latency and 16 cores, by ``make perf-top``
-(tests perf_tput, perf_tput_rep2 and perf_tput_rep4). The results for one,
-two and four replicas are listed below. Throughput counts the jobs completed
-after the first 16 records, and the read port figures run from that point to
-the last LLR beat. The throughput was measured on the RTL before
-alc_shared_disp and the completion-ring refusal. The read port figures are
-from an earlier run, before the block ports were registered, and have not
-been measured since.
+(tests perf_tput, perf_tput_rep2 and perf_tput_rep4), on the RTL with the
+port register stage of the top. The results for one, two and four replicas
+are listed below. Throughput counts the jobs completed after the first 16
+records, and the read port figures run from that point to the last LLR beat.
 
 .. list-table:: Throughput by replica count
    :header-rows: 1
@@ -1074,7 +1099,7 @@ been measured since.
      - 282
      - 987.0 Mbit/s
      - 0.43
-     - 8.2
+     - 8.3
    * - 2
      - 564
      - 988.4 Mbit/s
@@ -1082,11 +1107,46 @@ been measured since.
      - 14.1
    * - 4
      - 1,128
-     - 592.6 Mbit/s
-     - 0.83
-     - 15.7
+     - 589.0 Mbit/s
+     - 0.82
+     - 15.5
 
 Two replicas cost nothing, because each load still fits under the decode of
 the other half. Four replicas make the read port the limit. Its bursts then
-average 11.4 beats, and with 15.7 of them outstanding at a 200-cycle latency
+average 11.4 beats, and with 15.5 of them outstanding at a 200-cycle latency
 the port carries less than one beat per clock.
+
+The latency runs from the last LLR beat read to the completion record
+write, for one job of N = 752 at six iterations, early stop off, the
+mother-rate re-encoder on and a 200-cycle memory latency, on an idle core.
+It was measured by ``make perf-top`` on the same RTL, with the points listed
+below. The port register stage adds one cycle at each end of this span.
+
+.. list-table:: Latency from the last LLR beat to the record
+   :header-rows: 1
+
+   * - test
+     - rate
+     - LLR width
+     - W
+     - latency
+   * - perf_latency
+     - 1/3
+     - 8 bits
+     - 32
+     - 10,823 cycles
+   * - perf_latency_r45
+     - 4/5
+     - 6 bits
+     - 32
+     - 10,910 cycles
+   * - perf_latency_r67
+     - 6/7
+     - 6 bits
+     - 32
+     - 10,875 cycles
+   * - perf_latency_w64
+     - 1/3
+     - 8 bits
+     - 64
+     - 11,207 cycles

@@ -330,8 +330,9 @@ class tb_tests_rules extends tb_tests_cov;
     end
   endfunction
 
-  // Register write through the single channels, with the response held for
-  // a few cycles. Returns the cycle in which BVALID rose.
+  // Register write through the single channels, with BREADY held low for
+  // five cycles, so that BVALID rises before it is taken. Returns the cycle
+  // in which BVALID rose.
   //
   // The response of the previous write can rise and be taken in the edge at
   // which this task starts, and trace_edges may record that rise only after
@@ -349,7 +350,7 @@ class tb_tests_rules extends tb_tests_cov;
       env.axil.send_w(data, strb);
     join
     accepted = cif.cycle;
-    env.axil.take_b(resp, 3);
+    env.axil.take_b(resp, 5);
     env.axil.lock.put();
     if (resp != expect_resp) begin
       tb_error($sformatf("write %h = %h strobe %b: BRESP %0d, expected %0d", addr, data, strb,
@@ -410,7 +411,7 @@ class tb_tests_rules extends tb_tests_cov;
     if (t < 0) return;
     if ((resp != 0) != expect_error) tb_error($sformatf("%s: record BRESP %0d", what, resp));
     if (irq_sample(t) !== 1'b0) tb_error($sformatf("%s: irq_o high before the event", what));
-    check_rise(t, 3, what);
+    check_rise(t, 5, what);
   endtask
 
   // Reads one register back to back with RREADY high until stream_run is
@@ -499,10 +500,10 @@ class tb_tests_rules extends tb_tests_cov;
     env.wait_cycles(8);
   endtask
 
-  // RING_HALT one cycle after HALTED, and PROD two cycles after the record's
-  // write response. Both show only through reads, so the read delay is
-  // first bounded on IRQ_STATUS, whose RECORD bit drives irq_o directly,
-  // and every register read is taken to have the same delay.
+  // RING_HALT one cycle after HALTED, and PROD three cycles after the
+  // record's write response. Both show only through reads, so the read delay
+  // is first bounded on IRQ_STATUS, whose RECORD bit reaches irq_o through
+  // one flop, and every register read is taken to have the same delay.
   task read_latencies();
     longint cal_low;
     longint cal_high;
@@ -522,10 +523,10 @@ class tb_tests_rules extends tb_tests_cov;
     end_stream();
     rise = first_irq_high(stream_ar[0], cif.cycle);
     if (rise < 0) tb_error("read delay: no RECORD interrupt");
-    delay_window(IRQ_RECORD, IRQ_RECORD, rise, "IRQ_STATUS.RECORD", cal_low, cal_high);
+    delay_window(IRQ_RECORD, IRQ_RECORD, rise - 1, "IRQ_STATUS.RECORD", cal_low, cal_high);
     env.drain_records();
 
-    // completion ring PROD in cycle t + 2
+    // completion ring PROD in cycle t + 3
     enable_only(IRQ_RECORD);
     mark = record_b_cycle.size();
     env.submit(rule_job(0), 0);
@@ -533,16 +534,16 @@ class tb_tests_rules extends tb_tests_cov;
     next_record_b(mark, 20000, t, resp);
     end_stream();
     if (t >= 0) begin
-      delay_window(32'hFFFF, 32'((env.cring_cons + 1) & ((1 << env.cring_log2) - 1)), t + 2,
-                   "completion PROD at t + 2", low, high);
+      delay_window(32'hFFFF, 32'((env.cring_cons + 1) & ((1 << env.cring_log2) - 1)), t + 3,
+                   "completion PROD at t + 3", low, high);
       if (low > high || high < cal_low || low > cal_high) begin
-        tb_error($sformatf({"completion PROD does not advance at t + 2 under the read delay",
+        tb_error($sformatf({"completion PROD does not advance at t + 3 under the read delay",
                             " %0d to %0d found on IRQ_STATUS"}, cal_low, cal_high));
       end
     end
     env.drain_records();
 
-    // HALTED in cycle r - 1 when RING_HALT rises in cycle r
+    // HALTED in cycle r - 2 when irq_o rises with RING_HALT in cycle r
     enable_only(32'h4);
     env.mem.set_fixed(200);
     job        = rule_job(0);
@@ -558,7 +559,7 @@ class tb_tests_rules extends tb_tests_cov;
     if (rise < 0) begin
       tb_error("no RING_HALT interrupt");
     end else begin
-      delay_window(32'h2, 32'h2, rise - 1, "ring 3 HALTED at r - 1", low, high);
+      delay_window(32'h2, 32'h2, rise - 2, "ring 3 HALTED at r - 2", low, high);
       if (low > high || high < cal_low || low > cal_high) begin
         tb_error($sformatf({"RING_HALT does not rise one cycle after HALTED under the read",
                             " delay %0d to %0d found on IRQ_STATUS"}, cal_low, cal_high));
@@ -585,7 +586,7 @@ class tb_tests_rules extends tb_tests_cov;
       trace_edges();
     join_none
 
-    // RECORD and JOB_ERR three cycles after the record's write response
+    // RECORD and JOB_ERR on irq_o five cycles after the record's write response
     record_latency(rule_job(0), IRQ_RECORD, 1'b0, "RECORD");
     env.drain_records();
     record_latency(rule_job(0, ALC_ST_BAD_LENGTH), IRQ_JOB_ERR, 1'b0, "JOB_ERR");
@@ -602,7 +603,7 @@ class tb_tests_rules extends tb_tests_cov;
                      "IRQ_STATUS cleared");
     env.drain_records();
 
-    // CWRITE_ERR three cycles after the failed response, cleared by W1C
+    // CWRITE_ERR on irq_o five cycles after the failed response, cleared by W1C
     job = rule_job(0);
     env.mem.err_write.push_back(env.cring_region);
     record_latency(job, IRQ_CWRITE_ERR, 1'b1, "CWRITE_ERR");
@@ -614,10 +615,10 @@ class tb_tests_rules extends tb_tests_cov;
     mark = record_b_cycle.size();
     env.axil.write(ALC_REG_CWERR_SLOT, CWERR_PENDING);
     next_record_b(mark, 4000, t, resp);
-    if (t >= 0) check_rise(t, 3, "RECORD after the retry");
+    if (t >= 0) check_rise(t, 5, "RECORD after the retry");
     env.drain_records();
 
-    // ABORT_DONE four cycles after the last record of a decoding job
+    // ABORT_DONE on irq_o six cycles after the last record of a decoding job
     block = ring_reg(1, 0);
     enable_only(32'h10 << 1);
     job           = long_job(1, env.profiles[1].n_couples);
@@ -634,7 +635,7 @@ class tb_tests_rules extends tb_tests_cov;
         tb_error($sformatf("%0d record writes after the abort, expected one",
                            record_b_cycle.size() - mark));
       end
-      check_rise(t, 4, "ABORT_DONE after the last record");
+      check_rise(t, 6, "ABORT_DONE after the last record");
     end
     env.axil.read_check(block + ALC_RING_CTRL, 32'h0);
     env.drain_records();
@@ -648,7 +649,7 @@ class tb_tests_rules extends tb_tests_cov;
     env.submit(rule_job(0), 3);
   endtask
 
-  // ABORT_DONE two cycles after the CTRL write of a ring with no read
+  // ABORT_DONE on irq_o two cycles after the CTRL write of a ring with no read
   // outstanding and every record written: rings never used, then rings
   // whose jobs have all completed
   task test_regs_abort_idle();

@@ -136,9 +136,10 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
 
   // Ring 3 and the completion ring at SIZE 15 take 32,767 rejected
   // descriptors, which fill the completion ring. The descriptor in slot
-  // 32,767 is rung with PROD at 2^15, its record waits for space, fails
-  // at completion slot 32,767 and is retried there. Two more descriptors
-  // follow the wrap of both rings.
+  // 32,767 is rung with PROD at 2^15, and its record waits for space,
+  // fails at completion slot 32,767 with nothing captured, and is retried
+  // there, where the retry captures it. Two more descriptors follow the
+  // wrap of both rings.
   task test_spec_host_ring_max();
     int          entries;
     int          batch;
@@ -206,8 +207,9 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h8);
     env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(entries - 1));
     env.axil.read_check(ALC_REG_ERR_STATUS, 32'h0000_1000);
+    env.axil.read_check(ALC_REG_ERR_INFO, 32'h0003_0000);
 
-    // the retry lands in slot 32,767 and PROD wraps to 0
+    // the retry lands in slot 32,767, is captured there, and PROD wraps to 0
     env.axil.write(ALC_REG_IRQ_STATUS, 32'h8);
     env.axil.write(ALC_REG_CWERR_SLOT, 32'h8000_0000);
     poll(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'hFFFF_FFFF, 32'h0, 400, data);
@@ -281,12 +283,26 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
   // them. A job ends with TIMEOUT when its limit lies well below its time
   // and with its own status when the limit lies above it. Limits near the
   // time are skipped.
+  //
+  // The long job fills the largest frame of the build, with fewer than 16
+  // iterations where 16 would run past 2^16. On a build of 512 couples even
+  // 16 iterations end near 20,000 cycles, so the LLR reads of the long job
+  // are then given a fixed latency, which the watchdog counts in LOADING. The
+  // latency is sized from what a trial latency adds to the job.
   task test_spec_host_wdog_wide();
+    localparam longint LONG_LOW      = 64'h8003 + 400;
+    localparam longint LONG_HIGH     = 64'h1_0003 - 64;
+    localparam longint LONG_TARGET   = 3 * 64'h4000;
+    localparam int     TRIAL_LATENCY = 4096;
     logic [31:0] limits[$];
     longint      short_span;
     longint      long_span;
     longint      span;
     int          checked[2];
+    int          iterations;
+    int          half_bound;
+    int          read_latency;
+    real         gain;
     program_dvb(0);
     program_large(1);
     env.mem.set_fixed(8);
@@ -309,19 +325,48 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
       end
     end
 
-    wdog_run(1, 16, 32'h0, 1'b0, long_span);
-    tb_info($sformatf("long job: %0d cycles from dispatch to record", long_span));
-    if (long_span < 32'h8003 + 400 || long_span + 64 > 32'h1_0003) begin
+    // iterations from the half-iteration bound N + W + 24
+    half_bound = env.profiles[1].n_couples + (env.profiles[1].window64 ? 64 : 32) + 24;
+    iterations = int'(LONG_TARGET / (2 * half_bound));
+    if (iterations > ALC_MAX_ITER) iterations = ALC_MAX_ITER;
+    if (iterations < 1) iterations = 1;
+    wdog_run(1, iterations, 32'h0, 1'b0, long_span);
+    tb_info($sformatf("long job of %0d couples and %0d iterations: %0d cycles",
+                      env.profiles[1].n_couples, iterations, long_span));
+
+    // LLR read latency for a job that ends short of 2^15
+    if (long_span < LONG_LOW) begin
+      env.mem.b_lat_min = 8;
+      env.mem.b_lat_max = 8;
+      env.mem.fixed_lat = TRIAL_LATENCY;
+      wdog_run(1, iterations, 32'h0, 1'b0, span);
+      gain = real'(span - long_span) / real'(TRIAL_LATENCY);
+      if (gain <= 0.0) begin
+        tb_error($sformatf("a read latency of %0d cycles leaves the job at %0d cycles",
+                           TRIAL_LATENCY, span));
+      end else begin
+        read_latency      = int'(real'(LONG_TARGET - long_span) / gain);
+        env.mem.fixed_lat = read_latency;
+        wdog_run(1, iterations, 32'h0, 1'b0, long_span);
+        tb_info($sformatf("long job with a read latency of %0d cycles: %0d cycles",
+                          read_latency, long_span));
+      end
+    end
+
+    if (long_span < LONG_LOW || long_span > LONG_HIGH) begin
       tb_error($sformatf("long job of %0d cycles does not lie between 2^15 and 2^16", long_span));
     end else begin
-      wdog_run(1, 16, 32'h0000_8003, 1'b1, span);
-      wdog_run(1, 16, 32'h0001_0003, 1'b0, span);
+      wdog_run(1, iterations, 32'h0000_8003, 1'b1, span);
+      wdog_run(1, iterations, 32'h0001_0003, 1'b0, span);
       checked[0]++;
       checked[1]++;
     end
     tb_info($sformatf("%0d limits ended with TIMEOUT and %0d with the job's own status",
                       checked[0], checked[1]));
     if (checked[0] < 4 || checked[1] < 20) tb_error("too few limits on either side of the job");
+    env.mem.set_fixed(8);
+    env.mem.b_lat_min = 0;
+    env.mem.b_lat_max = 0;
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'h0);
   endtask
 
@@ -431,8 +476,8 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
 
   // A descriptor read error halts the ring with one job decoded before it
   // and two descriptors behind it. With every record written and no read
-  // outstanding, an abort ends at t + 2 of its write, disables the ring
-  // and clears HALTED. The descriptors behind get no record, and the ring
+  // outstanding, an abort raises irq_o at t + 2 of its write response,
+  // disables the ring and clears HALTED. The descriptors behind get no record, and the ring
   // runs again once PROD is wound back.
   task halt_abort_case(int r, logic [31:0] ctrl_value);
     string       what;
@@ -868,9 +913,9 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
   endtask
 
   // A write presented while the response of the write before it is held
-  // must not act before its own BVALID rises. The second write in turn
-  // enables an interrupt, rings a doorbell and clears DISPATCH_HOLD, with
-  // its address and its data first.
+  // must not act before the cycle ahead of its own BVALID rise. The second
+  // write in turn enables an interrupt, rings a doorbell and clears
+  // DISPATCH_HOLD, with its address and its data first.
   task test_spec_host_b_held();
     tb_job       job;
     longint      rise;
@@ -1010,6 +1055,411 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
   endtask
 
   // ==========================================================================
+  // Abort ended by a descriptor read
+  // ==========================================================================
+
+  // IRQ_STATUS set and irq_o high after a record write response, and after
+  // the last beat of the descriptor read that ends an abort
+  localparam int RECORD_STATUS   = 4;
+  localparam int RECORD_IRQ      = 5;
+  localparam int READ_END_STATUS = 8;
+  localparam int READ_END_IRQ    = 9;
+
+  // read latency that keeps a descriptor read out past the abort
+  localparam int SLOW_READ = 3000;
+
+  longint desc_last_cycle[$];
+  bit     desc_watch_run;
+
+  // The job queue reads nothing but descriptors, so every last beat on ID 0
+  // ends a descriptor read.
+  task desc_last_watch();
+    desc_watch_run = 1'b1;
+    while (desc_watch_run) begin
+      @(posedge cif.clk_i);
+      if (env.mem.vif.rvalid && env.mem.vif.rready && env.mem.vif.rlast &&
+          env.mem.vif.rid == 0) begin
+        desc_last_cycle.push_back(cif.cycle);
+      end
+    end
+  endtask
+
+  // irq_o low in every cycle from first to last
+  function void check_quiet(longint first, longint last, string what);
+    for (longint c = first; c <= last; c++) begin
+      if (irq_sample(c) !== 1'b0) begin
+        tb_error($sformatf("%s: irq_o high at cycle %0d, expected low from %0d to %0d", what, c,
+                           first, last));
+        return;
+      end
+    end
+  endfunction
+
+  // The abort of ring r is requested by ctrl_value while a read of count
+  // descriptors is out. With held set, a rejected descriptor that CONS
+  // passed earlier waits for the disabled completion ring, and its record
+  // is written before the read returns. The last beat of the read in cycle
+  // t ends the abort, and the descriptors read get no record. IRQ_STATUS is
+  // set at t + 8 and shows as irq_o at t + 9, the only place where a single
+  // cycle can be told.
+  task read_end_case(int r, logic [31:0] ctrl_value, int count, bit held, string what);
+    tb_job       waiting;
+    tb_job       slow[$];
+    logic [31:0] data;
+    longint      rise;
+    longint      t;
+    longint      t_record;
+    int          mark;
+    int          record_mark;
+    int          resp;
+    int          cons;
+    int          written;
+    env.mem.set_fixed(8);
+    env.mem.b_lat_min = 4;
+    env.mem.b_lat_max = 4;
+    enable_only(32'h10 << r);
+
+    // rejected descriptor with its record held
+    t_record = -1;
+    if (held) begin
+      env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h0);
+      waiting = rule_job(0, ALC_ST_BAD_LENGTH);
+      env.submit(waiting, r);
+      poll(ring_reg(r, ALC_RING_CONS), 32'hFFFF, 32'(env.ring_prod[r]), 400, data);
+      env.wait_cycles(500);
+      env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(env.cring_cons));
+    end
+    cons = env.ring_prod[r];
+
+    // slow read, then the abort
+    env.mem.fixed_lat = SLOW_READ;
+    mark              = desc_last_cycle.size();
+    for (int j = 0; j < count; j++) begin
+      slow.push_back(rule_job(0, ALC_ST_BAD_LENGTH));
+      env.submit(slow[j], r, 1'b0);
+    end
+    env.ring_doorbell(r);
+    poll(ring_reg(r, ALC_RING_STATUS), 32'h8, 32'h8, 100, data);
+    env.wait_cycles(200);
+    timed_write(ring_reg(r, ALC_RING_CTRL), ctrl_value, rise);
+    env.wait_cycles(200);
+    env.axil.read_check(ring_reg(r, ALC_RING_CTRL), (ctrl_value & 32'h1) | 32'h2);
+    env.axil.read_check(ring_reg(r, ALC_RING_STATUS), 32'hC, 32'hC);
+
+    // the held record lands first
+    if (held) begin
+      record_mark = record_b_cycle.size();
+      env.axil.write(ALC_REG_CRING_BASE + ALC_RING_CTRL, 32'h1);
+      next_record_b(record_mark, 2000, t_record, resp);
+      if (resp != 0) tb_error($sformatf("%s: held record BRESP %0d", what, resp));
+      drain_keep();
+      if (env.sb.jobs.exists(waiting.tag)) tb_error($sformatf("%s: held record missing", what));
+    end
+    written = env.cring_region.write_bytes;
+
+    // the read returns and ends the abort
+    poll(ring_reg(r, ALC_RING_STATUS), 32'h8, 32'h0, 400, data);
+    env.wait_cycles(READ_END_IRQ + 16);
+    if (desc_last_cycle.size() <= mark) begin
+      tb_error($sformatf("%s: no descriptor read returned", what));
+    end else begin
+      t = desc_last_cycle[$];
+      if (rise >= 0 && t <= rise) begin
+        tb_error($sformatf("%s: the read returned at %0d, before the abort at %0d", what, t,
+                           rise));
+      end
+      if (held && t_record >= t) begin
+        tb_error($sformatf("%s: the held record was written after the read returned", what));
+      end
+      if (rise >= 0) check_quiet(rise, t + READ_END_IRQ - 1, what);
+      check_rise(t, READ_END_IRQ, $sformatf("%s, IRQ_STATUS due at t + %0d", what,
+                                            READ_END_STATUS));
+    end
+    env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h0);
+    env.axil.read_check(ring_reg(r, ALC_RING_STATUS), 32'h0, 32'hF);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h10 << r, 32'hF0);
+    env.axil.read_check(ring_reg(r, ALC_RING_CONS), 32'(cons));
+    env.wait_cycles(1000);
+    if (env.cring_region.write_bytes != written) begin
+      tb_error($sformatf("%s: record written for a descriptor read after the abort", what));
+    end
+    foreach (slow[j]) env.sb.forget(slow[j]);
+
+    // wound back and enabled again
+    restore_memory();
+    env.mem.b_lat_min = 0;
+    env.mem.b_lat_max = 0;
+    env.ring_prod[r]  = cons;
+    env.ring_doorbell(r);
+    env.axil.write(ring_reg(r, ALC_RING_CTRL), 32'h1);
+  endtask
+
+  task test_spec_host_abort_read();
+    program_dvb(0);
+    stop_consumer();
+    fork
+      trace_edges();
+      desc_last_watch();
+    join_none
+    for (int r = 1; r < ALC_NUM_RINGS; r++) env.submit(rule_job(0), r);
+    wait_records(ALC_NUM_RINGS - 1);
+    drain_keep();
+
+    read_end_case(1, 32'h3, 1, 1'b0, "ring 1, one descriptor out");
+    read_end_case(2, 32'h2, 3, 1'b1, "ring 2, three descriptors out behind a held record");
+    read_end_case(3, 32'h3, 2, 1'b1, "ring 3, two descriptors out behind a held record");
+
+    trace_run      = 1'b0;
+    desc_watch_run = 1'b0;
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    restart_consumer();
+    for (int r = 0; r < ALC_NUM_RINGS; r++) env.submit(rule_job(0), r);
+  endtask
+
+  // ==========================================================================
+  // Error capture of a failed record write
+  // ==========================================================================
+
+  // ERR_STATUS, ERR_INFO and ERR_TAG
+  task read_capture(output logic [31:0] regs[3]);
+    env.axil.read(ALC_REG_ERR_STATUS, regs[0]);
+    env.axil.read(ALC_REG_ERR_INFO, regs[1]);
+    env.axil.read(ALC_REG_ERR_TAG, regs[2]);
+  endtask
+
+  task check_error_regs(logic [31:0] expected[3], string what);
+    logic [31:0] now[3];
+    read_capture(now);
+    for (int i = 0; i < 3; i++) begin
+      if (now[i] != expected[i]) begin
+        tb_error($sformatf({"%s: ERR_STATUS, ERR_INFO and ERR_TAG read %h %h %h,",
+                            " expected %h %h %h"}, what, now[0], now[1], now[2], expected[0],
+                           expected[1], expected[2]));
+        return;
+      end
+    end
+  endtask
+
+  // The record of a job on ring r fails with resp_code, once or twice. A
+  // failed write captures nothing, and the retry that lands captures an
+  // error record in the cycle of its RECORD and JOB_ERR, as OVERFLOW when
+  // VALID is still set. With clear_first set, VALID is cleared between the
+  // last failure and the retry that lands.
+  task capture_case(int r, int status, int resp_code, bit fail_twice, bit clear_first,
+                    string what);
+    tb_job       job;
+    logic [31:0] prior[3];
+    logic [31:0] expected[3];
+    logic [31:0] data;
+    longint      t;
+    int          resp;
+    int          mark;
+    int          slot;
+    slot = env.cring_cons;
+    read_capture(prior);
+    enable_only(IRQ_CWRITE_ERR);
+    env.mem.err_write.push_back(beat_region("completion slot", env.cring_base + 16 * slot));
+    env.mem.err_resp = resp_code;
+    job  = rule_job(0, status);
+    mark = record_b_cycle.size();
+    env.submit(job, r);
+    next_record_b(mark, 40000, t, resp);
+    if (t >= 0) begin
+      if (resp == 0) tb_error($sformatf("%s: record answered OKAY", what));
+      check_rise(t, RECORD_IRQ, $sformatf("%s, CWRITE_ERR", what));
+    end
+
+    // nothing captured at the failure
+    check_error_regs(prior, $sformatf("%s, after the failed write", what));
+    env.axil.read_check(ALC_REG_CWERR_SLOT, CWERR_PENDING | 32'(slot));
+    env.axil.read_check(ALC_REG_CWERR_TAG, job.tag);
+    env.axil.read_check(ALC_REG_IRQ_STATUS, IRQ_CWRITE_ERR);
+    env.axil.read_check(ALC_REG_CRING_BASE + ALC_RING_PROD, 32'(slot));
+
+    // a retry that fails again
+    if (fail_twice) begin
+      enable_only(IRQ_CWRITE_ERR);
+      mark = record_b_cycle.size();
+      env.axil.write(ALC_REG_CWERR_SLOT, CWERR_PENDING);
+      next_record_b(mark, 4000, t, resp);
+      if (t >= 0) begin
+        if (resp == 0) tb_error($sformatf("%s: retry answered OKAY", what));
+        check_rise(t, RECORD_IRQ, $sformatf("%s, CWRITE_ERR of the retry", what));
+      end
+      check_error_regs(prior, $sformatf("%s, after a failed retry", what));
+      env.axil.read_check(ALC_REG_CWERR_SLOT, CWERR_PENDING | 32'(slot));
+      env.axil.read_check(ALC_REG_IRQ_STATUS, IRQ_CWRITE_ERR);
+    end
+
+    if (clear_first) begin
+      env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+      prior[0] &= ~32'h3;
+      check_error_regs(prior, $sformatf("%s, VALID cleared before the retry", what));
+    end
+
+    // the retry that lands
+    env.mem.err_write.delete();
+    env.mem.err_resp = 2;
+    enable_only((job.exp_status >= 'h10) ? IRQ_JOB_ERR : IRQ_RECORD);
+    mark = record_b_cycle.size();
+    env.axil.write(ALC_REG_CWERR_SLOT, CWERR_PENDING);
+    next_record_b(mark, 4000, t, resp);
+    if (t >= 0) begin
+      if (resp != 0) tb_error($sformatf("%s: retry BRESP %0d", what, resp));
+      check_rise(t, RECORD_IRQ, $sformatf("%s, interrupt of the retry", what));
+    end
+    env.axil.read_check(ALC_REG_IRQ_STATUS,
+                        IRQ_RECORD | ((job.exp_status >= 'h10) ? IRQ_JOB_ERR : 32'h0));
+    env.axil.read_check(ALC_REG_CWERR_SLOT, 32'h0, CWERR_PENDING);
+
+    // captured by the retry
+    expected = prior;
+    if (job.exp_status >= 'h10) begin
+      if (prior[0][0]) begin
+        expected[0] = prior[0] | 32'h2;
+      end else begin
+        expected[0] = (32'(job.exp_status) << 8) | 32'h1;
+        expected[1] = (32'(job.ring) << 16) | 32'(job.slot);
+        expected[2] = job.tag;
+      end
+    end
+    check_error_regs(expected, $sformatf("%s, after the retry lands", what));
+    drain_keep();
+    if (env.sb.jobs.exists(job.tag)) tb_error($sformatf("%s: no record", what));
+  endtask
+
+  // ERR_STATUS is cleared near the capture by a retry that lands. The
+  // capture held before is a BAD_ITER record of ring 1, and the record
+  // retried is a BAD_LENGTH record of ring 2 whose first write fails.
+  // Returns the offset of the clear from the capture cycle t + 4 of the
+  // retry's response, the clear acting in the cycle before its BVALID
+  // rises.
+  tb_job capture_held;
+
+  task capture_race(input int delay, output longint delta);
+    tb_job       job;
+    longint      aw_cycle;
+    longint      t;
+    longint      rise;
+    logic [31:0] data;
+    logic [31:0] held[3];
+    int          resp;
+    int          mark;
+    delta = 1 << 30;
+    env.axil.read(ALC_REG_ERR_STATUS, data);
+    if (data[1:0] != 2'b01 || capture_held == null) begin
+      env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+      capture_held = rule_job(0, ALC_ST_BAD_ITER);
+      env.submit(capture_held, 1);
+      wait_records(1);
+      drain_keep();
+    end
+    check_capture(capture_held.exp_status, 1'b0, capture_held, "capture before the race");
+    read_capture(held);
+
+    // first write fails and captures nothing
+    enable_only(IRQ_CWRITE_ERR);
+    env.mem.err_write.push_back(beat_region("completion slot",
+                                            env.cring_base + 16 * env.cring_cons));
+    job  = rule_job(0, ALC_ST_BAD_LENGTH);
+    mark = record_b_cycle.size();
+    env.submit(job, 2);
+    next_record_b(mark, 20000, t, resp);
+    env.mem.err_write.delete();
+    if (t < 0) return;
+    if (resp == 0) tb_error("failing record answered OKAY");
+    check_error_regs(held, "failed record before the race");
+
+    // retry, with the clear a given number of cycles after its AW
+    enable_only(IRQ_JOB_ERR);
+    mark = record_b_cycle.size();
+    fork
+      env.axil.write(ALC_REG_CWERR_SLOT, CWERR_PENDING);
+      wait_record_aw(4000, aw_cycle);
+    join
+    if (aw_cycle < 0) return;
+    while (cif.cycle < aw_cycle + delay) @(posedge cif.clk_i);
+    timed_write(ALC_REG_ERR_STATUS, 32'h1, rise);
+    next_record_b(mark, 4000, t, resp);
+    if (t < 0 || rise < 0) return;
+    if (resp != 0) tb_error($sformatf("retry BRESP %0d", resp));
+    delta = rise - 1 - (t + RECORD_STATUS);
+    check_rise(t, RECORD_IRQ, $sformatf("JOB_ERR of the retry, ERR_STATUS cleared at offset %0d",
+                                        delta));
+    if (delta <= 0) begin
+      check_capture(ALC_ST_BAD_LENGTH, 1'b0, job,
+                    $sformatf("ERR_STATUS cleared %0d cycles after the capture by a retry",
+                              delta));
+      capture_held = job;
+    end else begin
+      env.axil.read(ALC_REG_ERR_STATUS, data);
+      if (data != (32'(capture_held.exp_status) << 8)) begin
+        tb_error($sformatf({"ERR_STATUS cleared %0d cycles after the capture by a retry",
+                            " reads %h, expected VALID and OVERFLOW clear with the older code"},
+                           delta, data));
+      end
+      env.axil.read_check(ALC_REG_ERR_INFO,
+                          (32'(capture_held.ring) << 16) | 32'(capture_held.slot));
+      env.axil.read_check(ALC_REG_ERR_TAG, capture_held.tag);
+      capture_held = null;
+    end
+    drain_keep();
+    if (env.sb.jobs.exists(job.tag)) tb_error("retried record missing");
+  endtask
+
+  // A first trial finds the offset at which the clear lands at no delay,
+  // and the trials after it aim at offsets -3 to 3. Offsets 0 and 1 must
+  // both be reached, because together they place the capture in one cycle.
+  task capture_sweep();
+    longint base;
+    longint delta;
+    int     reached[longint];
+    string  text;
+    capture_race(0, base);
+    if (base > 1000) return;
+    reached[base] = 1;
+    for (int target = -3; target <= 3; target++) begin
+      if (target - base < 0) continue;
+      capture_race(int'(target - base), delta);
+      if (delta > 1000) return;
+      reached[delta] = 1;
+    end
+    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
+    tb_info($sformatf("ERR_STATUS cleared near the capture by a retry: offsets reached%s",
+                      text));
+    if (!reached.exists(0) || !reached.exists(1)) begin
+      tb_error("ERR_STATUS clear did not reach offsets 0 and 1 of the capture");
+    end
+  endtask
+
+  task test_spec_host_err_capture();
+    program_dvb(0);
+    stop_consumer();
+    env.mem.set_fixed(16);
+    fork
+      trace_edges();
+    join_none
+    env.submit(rule_job(0), 0);
+    wait_records(1);
+    drain_keep();
+
+    capture_case(2, ALC_ST_BAD_LENGTH, 2, 1'b0, 1'b0, "ring 2, BAD_LENGTH, SLVERR");
+    capture_case(3, ALC_ST_BAD_ITER, 3, 1'b1, 1'b0, "ring 3, BAD_ITER, DECERR twice, VALID set");
+    capture_case(1, ALC_ST_BAD_LENGTH, 2, 1'b1, 1'b1,
+                 "ring 1, BAD_LENGTH, SLVERR twice, VALID cleared before the retry");
+    capture_case(0, ALC_ST_OK, 2, 1'b0, 1'b0, "ring 0, decoded job, SLVERR");
+    env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+    capture_sweep();
+
+    trace_run = 1'b0;
+    restore_memory();
+    env.axil.write(ALC_REG_IRQ_ENABLE, 32'h0000_00FF);
+    env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
+    restart_consumer();
+    for (int r = 0; r < ALC_NUM_RINGS; r++) env.submit(rule_job(0), r);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -1058,6 +1508,16 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
       "spec_host_b_held": begin
         start();
         test_spec_host_b_held();
+        stop();
+      end
+      "spec_host_abort_read": begin
+        start();
+        test_spec_host_abort_read();
+        stop();
+      end
+      "spec_host_err_capture": begin
+        start();
+        test_spec_host_err_capture();
         stop();
       end
       default: super.run(name);

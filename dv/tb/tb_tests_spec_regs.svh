@@ -340,8 +340,9 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     RACE_RING_CTRL
   } race_e;
 
-  // IRQ_STATUS.RECORD and JOB_ERR, set at t + 3, cleared by a write of
-  // both bits. Only RECORD is enabled.
+  // IRQ_STATUS.RECORD and JOB_ERR, set at t + 4, cleared by a write of
+  // both bits that acts in the cycle before its BVALID rises. Only RECORD
+  // is enabled, and irq_o follows IRQ_STATUS one cycle later.
   task race_irq_clear(input int delay, output longint delta);
     tb_job       job;
     longint      t;
@@ -356,23 +357,23 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     env.submit(job, 0);
     race_write(mark, delay, ALC_REG_IRQ_STATUS, IRQ_RECORD | IRQ_JOB_ERR, t, rise);
     if (t < 0 || rise < 0) return;
-    set_cycle = t + 3;
-    delta     = rise - set_cycle;
+    set_cycle = t + 4;
+    delta     = rise - 1 - set_cycle;
     env.axil.read(ALC_REG_IRQ_STATUS, data);
     if (data[1:0] != ((delta <= 0) ? 2'b11 : 2'b00)) begin
       tb_error($sformatf({"IRQ_STATUS clear %0d cycles after the RECORD event (BVALID at %0d,",
-                          " set at t + 3 = %0d): RECORD and JOB_ERR read %02b"}, delta, rise,
+                          " set at t + 4 = %0d): RECORD and JOB_ERR read %02b"}, delta, rise,
                          set_cycle, data[1:0]));
     end
-    if (irq_sample(set_cycle - 1) !== 1'b0 || irq_sample(set_cycle) !== 1'b1) begin
-      tb_error($sformatf("IRQ_STATUS clear %0d cycles after the event: irq_o %0b then %0b at t + 3",
-                         delta, irq_sample(set_cycle - 1), irq_sample(set_cycle)));
+    if (irq_sample(set_cycle) !== 1'b0 || irq_sample(set_cycle + 1) !== 1'b1) begin
+      tb_error($sformatf("IRQ_STATUS clear %0d cycles after the event: irq_o %0b then %0b at t + 5",
+                         delta, irq_sample(set_cycle), irq_sample(set_cycle + 1)));
     end
     if (delta > 0 && (irq_sample(rise - 1) !== 1'b1 || irq_sample(rise) !== 1'b0)) begin
       tb_error($sformatf("IRQ_STATUS clear %0d cycles after the event: irq_o stays high",
                          delta));
     end
-    if (delta <= 0 && irq_sample(set_cycle + 2) !== 1'b1) begin
+    if (delta <= 0 && irq_sample(set_cycle + 3) !== 1'b1) begin
       tb_error($sformatf("IRQ_STATUS clear %0d cycles after the event: irq_o low after it", delta));
     end
     env.drain_records();
@@ -405,7 +406,7 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     env.submit(job, 2);
     race_write(mark, delay, ALC_REG_ERR_STATUS, 32'h1, t, rise);
     if (t < 0 || rise < 0) return;
-    delta = rise - (t + 3);
+    delta = rise - 1 - (t + 4);
     if (delta <= 0) begin
       check_capture(ALC_ST_BAD_LENGTH, 1'b0, job,
                     $sformatf("ERR_STATUS cleared %0d cycles after the capture", delta));
@@ -426,7 +427,7 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
 
   // Ring 3 CTRL written near the end of its abort. The abort waits for the
   // record of a rejected descriptor, held by a disabled completion ring,
-  // and ends at t + 4 of that record's write response.
+  // and ends at t + 5 of that record's write response, with irq_o at t + 6.
   task race_ring_ctrl(input int delay, output longint delta);
     tb_job       job;
     longint      t;
@@ -452,14 +453,14 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     env.drain_lock.put();
     race_write(mark, delay, block + ALC_RING_CTRL, 32'h1, t, rise);
     if (t < 0 || rise < 0) return;
-    delta = rise - (t + 4);
+    delta = rise - 1 - (t + 5);
     env.wait_cycles(8);
-    check_rise(t, 4, $sformatf("ABORT_DONE with CTRL written %0d cycles after it", delta));
+    check_rise(t, 6, $sformatf("ABORT_DONE with CTRL written %0d cycles after it", delta));
     env.axil.read_check(ALC_REG_IRQ_STATUS, 32'h80, 32'hF0);
     env.axil.read(block + ALC_RING_CTRL, data);
     if (data != ((delta <= 0) ? 32'h0 : 32'h1)) begin
       tb_error($sformatf({"ring 3 CTRL written with 0x1 %0d cycles after the abort ends",
-                          " (BVALID at %0d, end at t + 4 = %0d) reads %h"}, delta, rise, t + 4,
+                          " (BVALID at %0d, end at t + 5 = %0d) reads %h"}, delta, rise, t + 5,
                          data));
     end
     env.drain_records();
@@ -504,7 +505,8 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
   // Ring 1 CTRL written twice back to back, an abort of the idle ring and
   // then 0x1, with the given gap between the two requests. With BREADY held
   // high each response is valid for exactly the cycle of its handshake. The
-  // abort ends at t + 2 of the first response.
+  // abort ends at t + 1 of the first response, and each write acts in the
+  // cycle before its response.
   task race_idle_abort(input int gap, output longint delta);
     logic [15:0] block;
     logic [31:0] data;
@@ -546,7 +548,7 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
       tb_error("two ring CTRL writes: responses missing");
       return;
     end
-    delta = response[1] - (response[0] + 2);
+    delta = response[1] - 1 - (response[0] + 1);
     env.wait_cycles(8);
     check_rise(response[0], 2, $sformatf("ABORT_DONE of idle ring 1, CTRL %0d after", delta));
     env.axil.read(block + ALC_RING_CTRL, data);
@@ -558,9 +560,12 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     env.axil.write(block + ALC_RING_CTRL, 32'h1);
   endtask
 
-  // Two write responses of the register port come at least three cycles
-  // apart in the runs so far, so offset 0 is out of reach here and the
-  // sweep must reach offset 1, which shows that CTRL has changed by then.
+  // Register writes are acted on one at a time, each after the response of
+  // the one before has been taken at the port, so two write responses come
+  // at least four cycles apart and offsets below 2 are out of reach here.
+  // The sweep must reach offset 2, which shows that CTRL has changed by
+  // then. The race itself is reached at offset 0 by the abort that ends on a
+  // record response.
   task idle_abort_sweep();
     longint delta;
     int     reached[longint];
@@ -573,8 +578,8 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     text = "";
     foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
     tb_info($sformatf("ring CTRL written as its idle abort ends: write offsets reached%s", text));
-    if (!reached.exists(1)) begin
-      tb_error("ring CTRL written as its idle abort ends: no write one cycle after the end");
+    if (!reached.exists(2)) begin
+      tb_error("ring CTRL written as its idle abort ends: no write two cycles after the end");
     end
   endtask
 

@@ -95,8 +95,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
   // Abort of a ring beside records of other rings
   // ==========================================================================
 
-  // The ring has every record written and no read outstanding, so its
-  // abort ends at t + 2 of the CTRL write whatever holds other rings.
+  // The ring has every record written and no read outstanding, so irq_o
+  // rises at t + 2 of the CTRL write whatever holds other rings.
   task apart_case(int r, string what);
     longint rise;
     enable_only(32'h10 << r);
@@ -201,8 +201,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
 
   // The ring's one passed descriptor has its record handed over, and the
   // record's write fails before the abort. A failed response must not end
-  // the abort. The retry's OKAY response at t ends it at t + 4, and the
-  // record keeps its status.
+  // the abort. The retry's OKAY response at t ends it at t + 5, so irq_o
+  // rises at t + 6, and the record keeps its status.
   task retry_case(int r, tb_job job, int resp_code, bit fail_twice, string what);
     tb_region    failing;
     logic [31:0] data;
@@ -246,8 +246,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     next_record_b(mark, 4000, t, resp);
     if (t >= 0) begin
       if (resp != 0) tb_error($sformatf("%s: record BRESP %0d on the last retry", what, resp));
-      if (rise >= 0) check_low(rise, t + 3, what);
-      check_rise(t, 4, what);
+      if (rise >= 0) check_low(rise, t + 5, what);
+      check_rise(t, 6, what);
       report_offset(t, $sformatf("%s, CTRL BVALID at t - %0d", what, t - rise));
     end
     env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h0);
@@ -261,8 +261,9 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
   endtask
 
   // The failed record belongs to ring 0, and the aborting ring's rejected
-  // descriptor waits behind it. The abort ends at t + 4 of the second
-  // response after the retry, which is its own ring's record.
+  // descriptor waits behind it. The abort ends at t + 5 of the second
+  // response after the retry, which is its own ring's record, and irq_o
+  // rises at t + 6.
   task retry_behind_case(int r, string what);
     tb_job       first;
     tb_job       own;
@@ -294,8 +295,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
     next_record_b(mark, 4000, t_first, resp);
     next_record_b(mark + 1, 4000, t, resp);
     if (t_first >= 0 && t >= 0) begin
-      if (rise >= 0) check_low(rise, t + 3, what);
-      check_rise(t, 4, what);
+      if (rise >= 0) check_low(rise, t + 5, what);
+      check_rise(t, 6, what);
       report_offset(t, $sformatf("%s, first response at t - %0d", what, t - t_first));
     end
     env.axil.read_check(ring_reg(r, ALC_RING_CTRL), 32'h0);
@@ -335,8 +336,8 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
 
   // Write responses take 2,000 cycles. Once the record's AW is taken, the
   // ring is aborted, the completion ring disabled, or both. The record
-  // keeps its status, PROD advances with its response, the abort ends at
-  // t + 4 of that response and RECORD is set at t + 3.
+  // keeps its status, PROD advances with its response, and irq_o rises at
+  // t + 6 of that response for the abort or at t + 5 for RECORD.
   task flight_case(int r, tb_job job, bit abort, bit cring_off, string what);
     longint rise;
     longint aw;
@@ -366,11 +367,11 @@ class tb_tests_spec_rules extends tb_tests_spec_host;
       if (t >= 0) begin
         if (resp != 0) tb_error($sformatf("%s: record BRESP %0d", what, resp));
         if (abort) begin
-          if (rise >= 0) check_low(rise, t + 3, what);
-          check_rise(t, 4, what);
+          if (rise >= 0) check_low(rise, t + 5, what);
+          check_rise(t, 6, what);
         end else begin
-          check_low(aw, t + 2, what);
-          check_rise(t, 3, what);
+          check_low(aw, t + 4, what);
+          check_rise(t, 5, what);
         end
         report_offset(t, $sformatf("%s, AW at t - %0d", what, t - aw));
       end
