@@ -59,7 +59,7 @@ The findings of the first review are listed below.
      - The latency budget assumed the re-encoder off and missed the target with it on (11,934 cycles).
      - serious
      - Pass 1 is accumulated during decoding, pass 2 runs on two read streams after it, and the output is packed as pass 2 reads. Budget 10,862 cycles.
-     - make perf-top, test perf_latency: 10,819 cycles with the re-encoder on
+     - make perf-top, test perf_latency: 10,823 cycles with the re-encoder on
    * - DR-8
      - Validation accepted non-bijective permutations (N = 750 with the N = 752 parameters reaches 598 addresses).
      - serious
@@ -79,7 +79,7 @@ The findings of the first review are listed below.
      - The read-capacity line of the budget was wrong, and four 8-bit replicas need 1.38 beats per clock.
      - minor
      - Budget corrected. The throughput point uses one replica, and the specification states the replica cost.
-     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 988.4 Mbit/s with two replicas and 592.6 Mbit/s with four, where the read port carries 0.83 beats per clock
+     - make perf-top (perf_tput_rep2 and perf_tput_rep4): 988.4 Mbit/s with two replicas and 589.0 Mbit/s with four, where the read port carries 0.82 beats per clock
 
 3. Second review
 ================
@@ -113,7 +113,7 @@ The second review's cases are listed below.
    * - R2-4
      - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
      - serious
-     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,906 cycles at rate 4/5, 10,871 at rate 6/7 and 11,203 at rate 1/3 with W = 64 (make perf-top). The margin depends on that shallow buffering, and a deeper loader must be measured again.
+     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,910 cycles at rate 4/5, 10,875 at rate 6/7 and 11,207 at rate 1/3 with W = 64 (make perf-top). The margin depends on that shallow buffering, and a deeper loader must be measured again.
      - make perf-top, tests perf_latency_r45, perf_latency_r67 and perf_latency_w64
    * - R2-5
      - Training window boundaries in the first iteration, the fallback for a missed accuracy target, does not fit two window banks.

@@ -123,7 +123,8 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_host_ring_max, spec_host_wdog_wide,
                    spec_host_strobes, spec_host_halt_abort,
                    spec_host_abort_ctrl, spec_host_ring_off,
-                   spec_host_b_held, spec_cring_writing,
+                   spec_host_b_held, spec_host_abort_read,
+                   spec_host_err_capture, spec_cring_writing,
                    spec_abort_apart, spec_abort_retry,
                    spec_abort_flight, spec_rules_strobes,
                    spec_reset_mem, spec_reset_lite
@@ -381,7 +382,7 @@ Ring and completion-ring bases carried    spec_host_base_carry
 across a 4 GB line
 Largest SIZE, 32,767 records, PROD and    spec_host_ring_max
 CONS wrapping, a failed write at the
-last slot
+last slot captured only by its retry
 WDOG_LIMIT over all 32 bits               spec_host_wdog_wide
 Write strobes on ring registers           spec_host_strobes
 Abort of a halted ring, CTRL written      spec_host_halt_abort,
@@ -390,25 +391,39 @@ BASE and SIZE changed while a ring is     spec_host_ring_off
 disabled, a record retried into a
 disabled completion ring
 Register side effects held back until     spec_host_b_held
-the write's own BVALID
+the cycle before the write's own
+BVALID, writes acted on one at a time
+Abort ended by the return of a            spec_host_abort_read
+descriptor read, with and without a
+held record, ABORT_DONE in IRQ_STATUS
+at t + 8 and on irq_o from t + 9 of the
+read's last beat
+Error capture of a failed record write,   spec_host_err_capture
+nothing captured by a failing response
+or a failing retry, capture with VALID
+or OVERFLOW by the retry that lands,
+ERR_STATUS cleared at offsets -3 to 3
+of that capture
 Completion-ring BASE and SIZE refused     spec_cring_writing
 while a record write is outstanding,
 STATUS.WRITING
 Abort of a ring with every record         spec_abort_apart
-written ending at t + 2 of its CTRL
-write while records of other rings wait
-in a disabled or full completion ring or
-behind a pending CWERR, and beside jobs
-and a descriptor read of another ring
+written, ABORT_DONE on irq_o at t + 2 of
+its CTRL write while records of other
+rings wait in a disabled or full
+completion ring or behind a pending
+CWERR, and beside jobs and a descriptor
+read of another ring
 Abort held by a failed write of the       spec_abort_retry
 ring's last record through failed
-retries, ending at t + 4 of the retry
-that lands, the record's status kept
+retries, ABORT_DONE on irq_o at t + 6 of
+the retry that lands, the record's
+status kept
 Abort and completion-ring disable while   spec_abort_flight
 a record write is outstanding,
-ABORT_DONE at t + 4 and RECORD at t + 3
-of its response, the record's status
-kept
+ABORT_DONE at t + 6 and RECORD at t + 5
+of its response on irq_o, the record's
+status kept
 Ring CTRL written without lane 0 and      spec_rules_strobes
 with lane 0 alone, SIZE written with no
 strobe while a ring is enabled, disabled
@@ -426,7 +441,8 @@ and irq_o low before the next edge when
 rst_ni falls, ready outputs rising at
 the third edge and requests held from
 the first cycle after reset
-Register writes in the event cycle:       regs_same_cycle
+Register writes that act in the event     regs_same_cycle
+cycle, one cycle before their BVALID:
 IRQ_STATUS cleared as a bit is set,
 ERR_STATUS cleared as an error is
 captured, ring CTRL written as its abort
@@ -445,22 +461,24 @@ The register tests hold their expected values in a map written from the
 interface specification. The older ones check only the listed fields, and
 regs_reserved reads every register back after a write of all ones, with the
 reserved bits expected as zero and the profile table words as written. A
-read that meets a write of the same register in one cycle may return either
-value, and regs_axil counts both outcomes. The abort under DISPATCH_HOLD in
-regs_ring places its rejected descriptor first in the ring.
+read taken at the port in the same cycle as a write of the same register may
+return either value, and regs_axil counts both outcomes. The abort under
+DISPATCH_HOLD in regs_ring places its rejected descriptor first in the ring.
 
 The latency tests sample irq_o, the record write responses on the AXI4
 manager port and the AXI4-Lite BVALID at every clock edge, and check the
 cycle in which irq_o changes against the event cycle t of section 5.2.
 HALTED and the completion ring's PROD are seen only through reads, and the
 specification does not give the cycle that a read returns. regs_irq_latency
-therefore streams reads of IRQ_STATUS while RECORD is set, which bounds the
-read delay, and takes every register read to have the same delay when it
-checks RING_HALT at t + 1 and PROD at t + 2. In the runs so far the block
-took a read every third cycle, so these two checks hold to within two
-cycles only. The register side of these rules, that HALTED and PROD lead
-their IRQ_STATUS bits by one cycle and that the ring CTRL and the error
-capture change with theirs, is proved on alc_csr (section 9.1).
+therefore streams reads of IRQ_STATUS while RECORD is set, with
+IRQ_STATUS.RECORD taken to change one cycle before irq_o, which bounds the
+read delay. It takes every register read to have the same delay when it
+checks that HALTED is set two cycles before irq_o rises with RING_HALT, and
+PROD at t + 3. In the runs so far the block took a read every third cycle,
+so these two checks hold to within two cycles only. The register side of
+these rules, that HALTED and PROD lead their IRQ_STATUS bits by one cycle
+and that the ring CTRL and the error capture change with theirs, is proved
+on alc_csr (section 9.1).
 
 dispatch_wait tells validated descriptors from unvalidated ones by their
 records and by the profile. Under DISPATCH_HOLD a rejected descriptor
@@ -513,42 +531,48 @@ may follow for 1,000 cycles, and the tables of the profiles that were
 enabled must take writes.
 
 regs_same_cycle places a register write so that its BVALID rises in the
-cycle of a block event (interface sections 5.2 and 10). The write is
-issued a number of cycles after the AW of the record write that causes the
-event, with the memory latency fixed, and a first trial at no delay gives
-the offset for the trials aimed at offsets -3 to 3. Each trial is checked
-against the offset that the AXI4 manager and AXI4-Lite ports show, and
-offset 0 must be reached. A write of 1 to RECORD and JOB_ERR leaves them set
-at offset 0 or below and clear above it. A write of 1 to ERR_STATUS.VALID,
-while VALID holds an older capture, leaves the new record captured with
-VALID set and OVERFLOW clear at offset 0 or below, and above it leaves VALID
-and OVERFLOW clear with the older capture. The ring CTRL case aborts ring
-3 while the record of its rejected descriptor waits in a disabled
-completion ring, and then enables that ring, so that the abort ends at
-t + 4 of the record's write response. A write of 0x1 to the ring's CTRL
-leaves it disabled at offset 0 or below and enabled above it. Each race
+cycle after a block event, which makes the write act in the event cycle
+(interface sections 5.1, 5.2 and 10). The offset of a trial counts from the
+cycle in which the event sets its IRQ_STATUS bit to the cycle before the
+write's BVALID. The write is issued a number of cycles after the AW of the
+record write that causes the event, with the memory latency fixed, and a
+first trial at no delay gives the offset for the trials aimed at offsets -3
+to 3. Each trial is checked against the offset that the AXI4 manager and
+AXI4-Lite ports show, and offset 0 must be reached. A write of 1 to RECORD
+and JOB_ERR leaves them set at offset 0 or below and clear above it. A write
+of 1 to ERR_STATUS.VALID, while VALID holds an older capture, leaves the new
+record captured with VALID set and OVERFLOW clear at offset 0 or below, and
+above it leaves VALID and OVERFLOW clear with the older capture. The ring
+CTRL case aborts ring 3 while the record of its rejected descriptor waits in
+a disabled completion ring, and then enables that ring, so that the abort
+ends at t + 5 of the record's write response. A write of 0x1 to the ring's
+CTRL leaves it disabled at offset 0 or below and enabled above it. Each race
 therefore also fixes the cycle of the error capture and of the CTRL change
 to that of IRQ_STATUS. In the runs so far every race reached offsets -3 to
 3.
 
-The abort of an idle ring ends at t + 2 of its own write's BVALID, so the
+The abort of an idle ring ends at t + 1 of its own write's BVALID, so the
 CTRL write that races it follows on the same port. regs_same_cycle sends
-the two writes with a gap of 0 to 5 cycles and BREADY held high. Two write
-responses came at least three cycles apart in the runs so far, so offset 0
-is out of reach. The test asks for offset 1 and checks that CTRL then ends
-enabled, which shows that the abort had ended by t + 2.
+the two writes with a gap of 0 to 5 cycles and BREADY held high. Register
+writes are acted on one at a time, each after the response of the one
+before has been taken at the port, so two write responses come at least
+four cycles apart and offsets below 2 are out of reach. The test asks for
+offset 2 and checks that CTRL then ends enabled, which shows that the abort
+had ended by then. The race itself is reached at offset 0 by the abort
+that ends on a record response, above. The offsets reached were 2 to 4
+(make test-top).
 
 regs_wdog_live runs jobs of 16 iterations at 1,024 couples, about 37,000
 cycles each, on one core, and takes the watchdog count as the cycles since
 the core monitor saw the dispatch. A limit raised from 5,000 to 9,000 at a
 count of 3,000 must expire at 9,000. A limit lowered to 6,000 at a count of
 8,000 must expire at once. A limit set to 0 at a count of 3,000, and to
-7,000 after 6,000 cycles, must expire 4,000 cycles later. The record's
-write response must come between 32 cycles before the expiry and 1,000
-cycles after it, which tells the count kept from a count restarted by the
-write. In the runs so far it came 31 to 134 cycles after the expiry. On a
-build whose longest job is shorter than 20,000 cycles, as on the
-512-couple netlist of make gl-top, every count and limit is scaled to a
+7,000 after 6,000 cycles, must expire 4,000 cycles later. The record's write
+response must come between 32 cycles before the expiry and 1,000 cycles
+after it, which tells the count kept from a count restarted by the write. In
+the runs before the port register stage it came 31 to 134 cycles after the
+expiry. On a build whose longest job is shorter than 20,000 cycles, as on
+the 512-couple netlist of make gl-top, every count and limit is scaled to a
 twentieth of the job in place of 1,000 cycles.
 
 regs_irq_mask sets all eight IRQ_STATUS bits with IRQ_ENABLE clear and
@@ -680,16 +704,17 @@ it finish, and 0 written at a quarter of the decode holds the count below
 a limit that the job's whole time exceeds.
 
 spec_abort_race runs one job at a time on ring 1 with a fixed memory latency
-and the consumer held off, finds the cycle of its record write and then writes
-CTRL.ABORT at offsets from 200 cycles before it (300 against the watchdog) to
-20 after, in steps of 10 and then in every cycle of the step where the outcome
-turns. The same sweep runs against a job that the watchdog ends during decode.
-Every round must give one record, ABORTED up to one offset and the job's own
-record (OK or TIMEOUT) from there on, ABORT_DONE, a disabled ring and CONS at
-PROD. With the seed of the list the outcome turned 9 cycles before the record
-write and 25 cycles before the TIMEOUT record write. Which cycle meets the
-watchdog expiry exactly cannot be told at the ports, so the tie itself is not
-checked.
+and the consumer held off, finds the cycle of its record write and then
+writes CTRL.ABORT at offsets from 200 cycles before it (300 against the
+watchdog) to 20 after, in steps of 10 and then in every cycle of the step
+where the outcome turns. The same sweep runs against a job that the watchdog
+ends during decode. Every round must give one record, ABORTED up to one
+offset and the job's own record (OK or TIMEOUT) from there on, ABORT_DONE, a
+disabled ring and CONS at PROD. With the seed of the list, in a run before
+the port register stage, the outcome turned 9 cycles before the record write
+and 25 cycles before the TIMEOUT record write. Which cycle meets the
+watchdog expiry exactly cannot be told at the ports, so the tie itself is
+not checked.
 
 On copies of spec_record_stop and spec_out_layout whose CRC took B before
 A and whose decision image swapped A and B, both tests failed against the
@@ -812,19 +837,54 @@ state from a re-encoder of the testbench's own, the layouts of both output
 streams and the metric bound. The extrinsic arithmetic and the window
 schedule have no second reference in these tests. spec_codec_crc also
 runs a CRC of one bit with polynomial 0, whose check passes on any
-decisions, which the specification allows. spec_codec_scale counted 55,852
-extrinsics at +/-127 and 4,838 steps at the a-priori clip of -217.
+decisions, which the specification allows. The tests take their frame
+lengths from the couples of the build and each reaches the largest frame
+that the build accepts, 1,024 couples in c2 and 512 in c4. spec_codec_scale
+counted 72,289 extrinsics at +/-127 and 6,421 steps at the a-priori clip of
+-217 in c2 (make test-top).
 
 The spec_host tests check the register rules of the interface
 specification at their ends: bases that carry into BASE_HI, the largest
 SIZE with 32,767 records and a failed write at the last slot, limits of
 2^k + 3 in WDOG_LIMIT, partial strobes, CTRL writes during an abort,
 bases and sizes changed while a ring is disabled, and side effects held
-back until the write's own BVALID. spec_host_b_held passes because the
-port holds AWREADY low until the previous B is taken, so it guards only
-against a port that takes the next write early. Each test was run with
+back until the cycle before the write's own BVALID. In spec_host_ring_max
+the failed write at the last slot captures nothing, and the retry that
+lands there captures the record in ERR_STATUS, ERR_INFO and ERR_TAG. The
+block acts on one register write at a time, each after the response of
+the write before it has been taken at the port. spec_host_b_held holds a
+response with BREADY low while the next write is presented, and that
+write must act in the cycle before its own BVALID rises. It enables an
+interrupt, and irq_o must change in the cycle of that BVALID, rings a
+doorbell, whose descriptor read must not come before that BVALID, or
+clears DISPATCH_HOLD, whose dispatch must not come before the cycle ahead
+of it. Before the port register stage, each of these tests was run with
 the seed of the list and with seeds 1 to 3, and each failed on a copy of
 the testbench with one expected value reversed.
+
+spec_host_abort_read aborts a ring while a read of one to three of its
+descriptors is held out by a read latency of 3,000 cycles. In two of the
+three cases a rejected descriptor of the ring has its record held by a
+disabled completion ring, which is enabled again so that the record is
+written before the read returns. The last beat of the read in cycle t
+ends the abort, so irq_o must stay low from the CTRL write's BVALID to
+t + 8 and rise at t + 9, which places ABORT_DONE in IRQ_STATUS at t + 8.
+The descriptors of the read get no record, the ring must read CTRL 0 and
+STATUS 0 with CONS unchanged, and it must run again once PROD is wound
+back.
+
+spec_host_err_capture fails the record write of a job with SLVERR or
+DECERR, once or twice, for three rejected descriptors and a decoded job.
+The failing response and a failing retry must leave ERR_STATUS, ERR_INFO
+and ERR_TAG as they were, while CWRITE_ERR, CWERR_SLOT and CWERR_TAG
+report the failure. The retry that lands must capture an error record
+with VALID set, or only set OVERFLOW where VALID still holds the capture
+before it. In one case VALID is cleared between the last failure and the
+retry, which then captures afresh, and the decoded job's record captures
+nothing. ERR_STATUS is then cleared at offsets -3 to 3 of the capture made
+by a retry that lands, counted as in regs_same_cycle, and offsets 0 and 1
+must both be reached, because together they place the capture in one
+cycle.
 
 spec_cring_writing slows every write response to 3,000 cycles, disables
 the completion ring once a record's W beat has been taken and writes SIZE,
@@ -840,62 +900,65 @@ The spec_abort tests and spec_rules_strobes check the abort and record
 write rules of interface sections 5.2 to 5.4, 9.2 and 9.3 at the cycle or
 outcome given there. Like the latency tests, they sample irq_o and the
 record write responses at every clock edge, and they enable only the
-IRQ_STATUS bit under test, so irq_o rises in the cycle in which that bit is
-set. Every record is checked by the scoreboard with its exact status.
+IRQ_STATUS bit under test, so irq_o rises one cycle after that bit is set.
+Every record is checked by the scoreboard with its exact status.
 
 spec_abort_apart first gives every ring one recorded job. It then aborts a
-ring while a record of ring 0 waits in a disabled completion ring, in a
-full one, or behind a pending CWERR, while one job of ring 0 decodes and
-another waits under DISPATCH_HOLD, and while a descriptor read of ring 0
-is outstanding. The aborted ring has no passed descriptor without a written
-record and no read outstanding, so ABORT_DONE must rise at t + 2 of its
-CTRL write in each case. The ring must then read CTRL 0 and STATUS 0, and
-a record of ring 0 that was waiting must still wait.
+ring while a record of ring 0 waits in a disabled completion ring, in a full
+one, or behind a pending CWERR, while one job of ring 0 decodes and another
+waits under DISPATCH_HOLD, and while a descriptor read of ring 0 is
+outstanding. The aborted ring has no passed descriptor without a written
+record and no read outstanding, so irq_o must rise for ABORT_DONE at t + 2
+of the BVALID of its CTRL write in each case. The ring must then read CTRL 0
+and STATUS 0, and a record of ring 0 that was waiting must still wait.
 
 spec_abort_retry fails the write of the record of a ring's one passed
-descriptor and then aborts the ring. The record belongs to a decoded job
-in one case and to a rejected descriptor in two, and the failure is
-DECERR or SLVERR. ABORT_DONE must stay clear while CWERR is pending and
-through a retry that fails again, and must rise at t + 4 of the OKAY
+descriptor and then aborts the ring. The record belongs to a decoded job in
+one case and to a rejected descriptor in two, and the failure is DECERR or
+SLVERR. ABORT_DONE must stay clear while CWERR is pending and through a
+retry that fails again, and irq_o must rise for it at t + 6 of the OKAY
 response of the retry that lands. The record keeps its own status, because
 it was handed over before the abort. In a fourth case the failed record
 belongs to ring 0 and the aborting ring's rejected descriptor waits behind
-it, so ABORT_DONE must rise at t + 4 of the second response after the
-retry.
+it, so irq_o must rise for ABORT_DONE at t + 6 of the second response after
+the retry.
 
 spec_abort_flight slows every write response to 2,000 cycles and acts once
 the AW of a record has been taken. The record's ring is aborted, with and
 without the completion ring disabled as well, or only the completion ring
 is disabled. STATUS.WRITING must read 1 and PROD must hold until the
-response, which must then advance PROD. The abort must end at t + 4 of the
-record's response, and with only the completion ring disabled RECORD must
-be set at t + 3. The record keeps its own status, OK or BAD_LENGTH.
+response, which must then advance PROD. irq_o must rise for ABORT_DONE at
+t + 6 of the record's response, and with only the completion ring disabled
+it must rise for RECORD at t + 5. The record keeps its own status, OK or
+BAD_LENGTH.
 
 spec_rules_strobes writes each ring's CTRL on lanes 1 to 3 only, once with
 bit 1 set and once with every bit clear. The ring must stay enabled, fetch
 its next descriptor and raise no ABORT_DONE. A write of 0x3 on lane 0 alone
-must then end the abort at t + 2. A SIZE write with no strobe, a full SIZE
-write and a BASE_HI write on lane 1 must each return SLVERR and leave SIZE,
-BASE_HI, PROD and CONS as they were, on an enabled descriptor ring, on the
-enabled completion ring and on the disabled completion ring with
-STATUS.WRITING set. On a disabled ring a SIZE write with no strobe must
-return OKAY, keep SIZE and set PROD and CONS to 0, and the next record must
-land in slot 0. A write with no strobe is taken as a write of SIZE, because
-section 5.3 applies the index reset to an accepted SIZE write whatever its
-strobes.
+must then end the abort, with irq_o rising at t + 2 of its BVALID. A SIZE
+write with no strobe, a full SIZE write and a BASE_HI write on lane 1 must
+each return SLVERR and leave SIZE, BASE_HI, PROD and CONS as they were, on
+an enabled descriptor ring, on the enabled completion ring and on the
+disabled completion ring with STATUS.WRITING set. On a disabled ring a SIZE
+write with no strobe must return OKAY, keep SIZE and set PROD and CONS to 0,
+and the next record must land in slot 0. A write with no strobe is taken as
+a write of SIZE, because section 5.3 applies the index reset to an accepted
+SIZE write whatever its strobes.
 
-The four tests pass on the present RTL in make test-top, and each run
-alone with the seed and cycle limit of dv/tb/tests.list. The table below
-gives the cycles and run times of the runs alone, and the cycles were the
-same in make test-top.
+The four tests passed in make test-top, and each run alone with the seed
+and cycle limit of dv/tb/tests.list. The table below gives the cycles and
+run times of the runs alone, and the cycles were the same in make
+test-top. The offsets are those of irq_o with the port register stage. The
+cycles, run times and abort hold times were measured before the stage and
+have not been measured since.
 
 ====================  ========  ===========  ======================================
 Test                  Cycles    Run time     Offsets seen
 ====================  ========  ===========  ======================================
 spec_abort_apart      22,118    2.0 s        t + 2 in all five cases
-spec_abort_retry      13,265    1.6 s        t + 4 in all four cases, the abort
+spec_abort_retry      13,265    1.6 s        t + 6 in all four cases, the abort
                                              held 1,052 to 1,679 cycles
-spec_abort_flight     16,000    2.0 s        t + 4 for the three aborts, t + 3
+spec_abort_flight     16,000    2.0 s        t + 6 for the three aborts, t + 5
                                              for RECORD
 spec_rules_strobes     8,690    1.0 s        t + 2 for the four lane 0 aborts
 ====================  ========  ===========  ======================================
@@ -1175,7 +1238,7 @@ A source line counts as covered when every line and branch point attached
 to it was hit, which is the rule of the verilator_coverage annotation. The
 branch figure counts the if, else and case arms that Verilator records. The
 instances and parameter sets of one module are merged by source position.
-Files without procedural code (alc_top, alc_dma) carry no point. The ASAP7
+alc_dma holds no procedural code and carries no point. The ASAP7
 macro wrappers are only compiled with ALC_ASAP7_MACROS and are checked by
 test-ram alone. Toggle and expression coverage are not measured.
 
@@ -1183,8 +1246,9 @@ Exclusions are listed in dv/coverage/exclude.tsv, each with its reason.
 They are limited to recovery arms of state registers that only ever take
 enumerated values.
 
-The results of make coverage on the merged data, on the present RTL with
-the derm and core groups sampled by call, are given below.
+The results of make coverage on the merged data are given below. They were
+measured with the derm and core groups sampled by call, on the RTL before
+the port register stage of alc_top, and have not been measured since.
 
 =============================  =====================
 Measure                        Result
@@ -2232,7 +2296,7 @@ ABORT_DONE comes only for a ring with ABORT set, and that PROD moves only
 with RECORD or in the cycle after the clear of a SIZE write. It also keeps
 the profile reference protocol of the validation stage. RING_HALT follows
 HALTED and RECORD follows PROD by one cycle, as the latency table of
-interface section 5.2 gives (t + 1 against t, and t + 3 against t + 2).
+interface section 5.2 gives (t + 1 against t, and t + 4 against t + 3).
 
 The RTL checks of alc_csr and its units need invariants of their own, so
 the proof leaves them out. The Verilator replay (tb_fv_csr, 200,000 cycles
@@ -2993,6 +3057,11 @@ make test-top-full passed full. make perf-top met both targets. Throughput
 is 987.4 Mbit/s with one replica (992.3 with the old seeding, on the same
 RTL), 988.4 with two and 592.6 with four (596.6 before), and the four
 latency runs are unchanged (10,811, 10,898, 10,863 and 11,195 cycles).
+With the port register stage of the top, make perf-top met both targets
+again: 987.0 Mbit/s with one replica, 988.4 with two and 589.0 with four,
+and 10,823, 10,910, 10,875 and 11,207 cycles in perf_latency,
+perf_latency_r45, perf_latency_r67 and perf_latency_w64. make
+test-top-full passed full on the same RTL.
 make coverage hit every cover point (24 of 24, 75 of 75 bins), with 99.3%
 of lines and 98.7% of branches, and the six mutant rows that top-level
 tests kill (52, 57, 58, 59, 74 and 75) were killed again.
@@ -3118,12 +3187,13 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results on the netlist of the present RTL are given below. Each target
-ran beside a layout run in detailed route and CI on the same 8-core machine,
-so the times are above those of an idle machine. make gl-top ran the 84
-tests of the list as it stood before the four abort and strobe tests and the
-two reset tests of section 3 joined it, and those six have not been run on
-the netlist.
+The results below were measured on the netlist of the RTL before the port
+register stage of alc_top and have not been measured since. Each target ran
+beside a layout run in detailed route and CI on the same 8-core machine, so
+the times are above those of an idle machine. make gl-top ran the 84 tests
+of the list as it stood before the four abort and strobe tests and the two
+reset tests of section 3 joined it. Those six, spec_host_abort_read and
+spec_host_err_capture have not been run on the netlist.
 
 ==============================  ===========================================  ==============
 Figure                          Result                                       Measured by
@@ -3282,18 +3352,20 @@ endpoints before the layout flow buffers them, as in the two-core build
 16.3 Block port latencies estimated
 -----------------------------------
 
-The port delays of alc_slice count from far-side register latencies of
-430 ps (WC) and 250 ps (BC), read from the port registers of a slice tree
-of an earlier RTL, and the saved slice block was laid out with them. The
-saved timing models give 366.6 ps for the latest slice register at WC and
-186.8 ps for the largest hold time of a slice input at BC, which the
-alc_shared block now uses (doc/implementation.rst section 3). The ports of
-the top count from 400 ps and 150 ps, from the alc_shared models with an
-estimate of the top tree in front of them, 40 ps at WC. The top layout
-measured 293.6 ps at WC from its clock port to the clock pin of
-alc_shared, and its output ports miss setup by up to 635.2 ps (16.1).
-Every path between the blocks met in that run, timed from the saved
-models and the top's own tree.
+The port delays of the top count from 400 ps and 150 ps, from the
+alc_shared models with an estimate of the top tree in front of them, 40 ps
+at WC. The last top layout measured 293.6 ps at WC from its clock port to
+the clock pin of alc_shared, and its output ports missed setup by up to
+635.2 ps (16.1). The top now registers every port, and its next layout must
+take the port latencies from its own tree at those registers. The block
+levels take theirs from the saved models of the block on the far side, with
+the difference between the two block pin arrivals taken as zero, because
+the arrival at the slice pins of the last top layout was not kept
+(doc/implementation.rst section 3). Inputs count from the WC latency and
+outputs from the BC one, so the port hold budgets of the block levels are
+optimistic by the WC-to-BC spread of the far tree. The hold of every path
+between the blocks is closed by the timing run of the parent level, from
+the saved models of both blocks at WC and BC.
 
 16.4 Cells of the port registers
 --------------------------------
@@ -3384,13 +3456,13 @@ within ceil(N/8) - W, which `make test-core` checks.
 16.11 Four replicas below the port rate
 ---------------------------------------
 
-With four replicas the read port carries 0.83 beats per clock (bursts
-average 11.4 beats, 15.7 outstanding), so throughput falls to 592.6 Mbit/s.
-Clients that hold data back did not limit the reads in that run, because
-they never left the others fewer than 16 slots (`make perf-top
-TB_PLUSARGS=+READ_HOLD`). The read port figures and this slot count were
-measured before the block ports were registered, and the throughput on the
-RTL before alc_shared_disp and the completion-ring refusal.
+With four replicas the read port carries 0.82 beats per clock (bursts
+average 11.4 beats, 15.5 outstanding), so throughput falls to 589.0 Mbit/s
+(make perf-top, with the port register stage of the top). Clients that hold
+data back did not limit the reads in an earlier run, because they never
+left the others fewer than 16 slots (`make perf-top TB_PLUSARGS=+READ_HOLD`).
+That slot count was measured before the block ports were registered and has
+not been measured since.
 
 16.12 Coverage gaps
 -------------------
@@ -3628,18 +3700,6 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
-
-16.29 Register rules the specification leaves open
---------------------------------------------------
-
-The spec_host tests (section 3) found two cases whose outcome the interface
-specification does not give, and test neither exactly. The latency of
-IRQ_STATUS.ABORT_DONE is given from the last record response of the ring
-and from the CTRL write, but not for an abort whose last event is the
-return of a descriptor read.
-The error capture of a failed record write is implied only through
-IRQ_STATUS, and spec_host_ring_max takes it to happen on the successful
-retry, as the RTL does.
 
 16.30 Top-level tests that fail on the 512-couple netlist
 ---------------------------------------------------------

@@ -28,7 +28,9 @@ through an AXI4 128-bit manager.
 ```
 
 Every port between alc_shared and a slice runs from a flop to a flop, so
-the two are laid out as separate blocks.
+the two are laid out as separate blocks. Every port of the top is
+registered as well, in a two-entry buffer on each AXI4 and AXI4-Lite
+channel and a flop on irq_o, which adds one cycle each way.
 
 ## Features
 
@@ -173,9 +175,11 @@ run.
   635.2 ps at WC, while every path between the blocks meets (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
-- Block port latencies estimated: the saved alc_slice block was laid out
-  with far-side latencies from a tree of an earlier RTL, and the top's port
-  delays add an estimate of its own tree (16.3).
+- Block port latencies estimated: the block levels take their far-side
+  latencies from the saved models of the other block, with the pin arrivals
+  of the two blocks taken as equal, their port hold budgets are optimistic by
+  the WC-to-BC spread, and the top's port delays add an estimate of its own
+  tree (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells
   per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores
   (16.4).
@@ -235,6 +239,3 @@ run.
   core becomes idle can go to a busy core and wait there for a whole decode of
   the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
   random traffic met no such race in 1,536 dispatches (16.28).
-- Register rules left open: the specification gives no ABORT_DONE latency for
-  an abort ended by a descriptor read return, and implies the error capture of
-  a failed record write only through IRQ_STATUS (16.29).
