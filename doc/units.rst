@@ -81,6 +81,14 @@ response or interrupt leaves one cycle after alc_shared drives it. The stage
 is reset by the synchronized reset from alc_shared, and none of its ready
 outputs rises before alc_shared leaves reset.
 
+The AXI4-Lite write address and data buffers hand a write to alc_shared only
+after the response of the write before it has been taken at the pin. The
+B buffer would otherwise take that response while the pin holds it, and the
+next write would act before the cycle ahead of its own BVALID. Two flags
+(axil_aw_busy_q and axil_w_busy_q) are set when alc_shared takes the address
+and the data and cleared when the response is taken at the pin, so back to
+back register writes are four cycles apart at best.
+
 Every port between alc_slice and alc_shared runs from a flop to a flop. The
 only logic on these paths sits at the capture end, in front of the flops.
 The valid and ready inputs of each alc_skid drive its load enables, and its
