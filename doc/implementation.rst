@@ -83,8 +83,9 @@ slack at WC or BC, or more than 60,000 cells at a level.
 Each level target makes a 16 GB swap file before its flow and removes it
 afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
 alc_slice peaked at 23.1 GB with four threads before its ports were
-registered (make pnr-slice PNR_CORES=4), and at 21.8 GB with six threads on
-the present RTL (make pnr-slice PNR_CORES=6). A swap file that cannot be
+registered (make pnr-slice PNR_CORES=4), and at 21.8 GB and 22.2 GB with six
+threads on the present RTL (make pnr-slice PNR_CORES=6), the second at
+61,089 cells. A swap file that cannot be
 made stops the level. The flow of every level runs PNR_CORES threads, three
 unless set.
 
@@ -163,7 +164,10 @@ worse (-5.1 ps). The slice therefore repairs hold against 20 ps more
 uncertainty at the alc_siso clock pin alone (ALC_SISO_HOLD_MARGIN in
 syn/alc_slice/config.mk, applied by syn/alc_slice/constraint.sdc).
 syn/signoff.tcl takes that margin off again, so signoff checks the clock's
-own 10 ps there as everywhere else.
+own 10 ps there as everywhere else. With it, the third layout meets hold at
+both corners (+29.6 ps WC, +6.2 ps BC, make pnr-slice), but ends with one
+router short at the edge of the alc_siso block and 61,089 cells, above the
+limit of a level (doc/verification.rst section 16.1).
 
 4. Clock tree of the top
 ========================

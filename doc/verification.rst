@@ -3250,6 +3250,26 @@ detailed route when the working time ran out. The next attempt gives the
 hold repair of the slice a margin (HOLD_SLACK_MARGIN of the flow), which
 changes the slice config and so needs the level laid out again.
 
+The third run repairs hold against 20 ps more uncertainty at the clock pin
+of the alc_siso block alone, which signoff takes off again, and takes the
+port latencies from the saved alc_shared models (doc/implementation.rst
+section 3). It finished with six threads (`make pnr-slice PNR_CORES=6`) in
+89.8 minutes of flow steps, about 100 minutes of wall time with a restart
+of global route, and 22.2 GB at its peak, in detailed route. It meets setup
+(+12.5 ps WC, +510.6 ps BC) and hold (+29.6 ps WC, +6.2 ps BC) at both
+corners, with 0 unrouted nets. Two checks of `make pnr-check` fail. The
+detailed route ended with one violation, a short on M5 between a net of
+alc_core (net9053) and the obstruction of the alc_siso block at its edge,
+24 by 3 nm, which its last iterations did not remove. The level also has
+61,089 cells, 1,089 above the limit of 60,000. The clock tree step inserted
+10,611 hold buffers, most of them on input ports, where the port latency
+fell from 430 ps to the 385 ps of the saved alc_shared model, and the rest
+at the pins of the alc_siso block. This block is saved in
+syn/blocks/alc_slice, because it matches the present sources, which the
+earlier saved block, laid out with other port latencies, does not. It is the third attempt at this level, so the misses stand
+with these figures: the best hold is this run's +6.2 ps at BC, and the best
+runs for cells and routing are the first (58,547 cells, no violation).
+
 That second run, with HOLD_SLACK_MARGIN set to 5 ps in
 syn/alc_slice/config.mk, finished in 167 minutes (`make pnr-slice
 PNR_CORES=6`). It routed every net with no router violation and has 59,042
@@ -3539,7 +3559,9 @@ detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
 simulations and a gate-level run of other clones, and about 1 GB of swap was
 seen in use at one reading. The second run, with six threads as well, took 96
 minutes in detailed route and peaked at 22.0 GB, beside unit and top-level
-test runs in its first 25 minutes.
+test runs in its first 25 minutes. The third run, at 61,089 cells, took 43
+minutes in detailed route with six threads and peaked at 22.2 GB, with
+almost no swap in use, beside top-level test builds and a gate-level run.
 
 16.17 Abort under DISPATCH_HOLD
 -------------------------------

@@ -128,15 +128,16 @@ with no wires and an ideal clock.
 | AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
 | cells and macros, 16-core 2,048-couple build | 1,599,288 cells (90,686 per slice, 148,312 in alc_shared), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner | +137.7 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 31 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
-| cells and macros, two-core 512-couple layout build | 223,782 cells (90,399 and 90,206 in the slices, 43,177 in alc_shared), 83 macros | | `make pnr-synth` |
+| cells and macros, two-core 512-couple layout build | 228,588 cells (90,455 and 90,171 in the slices, 47,962 in alc_shared and the port register stage of the top), 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
 | alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso PNR_CORES=4` |
-| alc_slice block layout: cells, macros, utilization | 58,547 cells, 24 macros, 41.2% | at most 60,000 cells | `make pnr-slice` |
-| alc_slice block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-slice` |
-| alc_slice block layout: worst setup and hold slack, WC and BC | setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1) | 0 | `make pnr-slice` |
-| alc_slice block layout: time and peak memory, 6 threads | 214 minutes, 21.8 GB | | `make pnr-slice PNR_CORES=6` |
+| alc_slice block layout: cells, macros, utilization | 61,089 cells, 24 macros, 41.4%, missed (16.1) | at most 60,000 cells | `make pnr-slice` |
+| alc_slice block layout: unrouted nets, router DRC violations | 0 and 1, a short at the edge of the alc_siso block, missed (16.1) | 0 | `make pnr-slice` |
+| alc_slice block layout: worst setup and hold slack, WC and BC | setup +12.5 and +510.6 ps, hold +29.6 and +6.2 ps | 0 | `make pnr-slice` |
+| alc_slice block layout: time and peak memory, 6 threads | 89.8 minutes of flow steps, 22.2 GB | | `make pnr-slice PNR_CORES=6` |
+| alc_slice block layout, first run, not saved | 58,547 cells, 0 unrouted nets, 0 router DRC violations, setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1), 214 minutes, 21.8 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with the port latencies of an earlier tree |
 | alc_slice block layout, second run with a hold margin of 5 ps, not saved | 59,042 cells, 0 unrouted nets, 0 router DRC violations, setup +35.4 and +391.0 ps, hold +56.5 and -5.1 ps, missed at BC (16.1), 167 minutes, 22.0 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with HOLD_SLACK_MARGIN = 5 |
 | alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
 | alc_shared block layout: cells, macros, utilization | 46,879 cells, 19 macros, 41.7% | at most 60,000 cells | `make pnr-shared` |
@@ -144,10 +145,10 @@ with no wires and an ideal clock.
 | alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` |
 | alc_shared block layout: time and peak memory, 6 threads | 112.9 minutes, 17.7 GB | | `make pnr-shared PNR_CORES=6` |
 | alc_shared block layout, first run without a hold margin, not saved | 46,320 cells, 0 unrouted nets, 0 router DRC violations, setup +309.3 and +488.6 ps, hold +53.9 and -36.6 ps, missed at BC (16.1), 135.5 minutes, 18.3 GB | at most 60,000 cells, 0 | `make pnr-shared PNR_CORES=6` before the port latencies were read from the saved models |
-| top layout: cells, macros, utilization | 3,096 cells, 3 blocks, 58.5% of a 655 by 549 µm die | at most 60,000 cells | `make pnr-top` |
-| top layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-top` |
-| top layout: worst setup and hold slack, WC and BC | setup -635.2 and -425.9 ps at the AXI4 and AXI4-Lite output ports, +127.4 ps at WC on the worst path between blocks, hold +161.8 and +193.5 ps, missed (16.1) | 0 | `make pnr-top` |
-| top layout: time and peak memory, 6 threads | 120.8 minutes, 16.3 GB | | `make pnr-top PNR_CORES=6` |
+| top layout before the port register stage: cells, macros, utilization | 3,096 cells, 3 blocks, 58.5% of a 655 by 549 µm die | at most 60,000 cells | `make pnr-top` |
+| top layout before the port register stage: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-top` |
+| top layout before the port register stage: worst setup and hold slack, WC and BC | setup -635.2 and -425.9 ps at the AXI4 and AXI4-Lite output ports, +127.4 ps at WC on the worst path between blocks, hold +161.8 and +193.5 ps, missed (16.1) | 0 | `make pnr-top` |
+| top layout before the port register stage: time and peak memory, 6 threads | 120.8 minutes, 16.3 GB | | `make pnr-top PNR_CORES=6` |
 | top layout, first run with the blocks placed by the macro placer, stopped | over 20,000 routing cells overflowing in global route, blocks packed against each other and the die edge (16.1) | | `make pnr-top` |
 | line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
@@ -169,10 +170,11 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout misses at two levels: in both runs on the present RTL the alc_slice
-  block misses hold at BC at input pins of the alc_siso block, by 1.6 ps at
-  best, and the top misses setup at its AXI4 and AXI4-Lite output ports by
-  635.2 ps at WC, while every path between the blocks meets (16.1).
+- Layout misses at two levels: the third alc_slice layout meets setup and
+  hold but ends with one router short and 61,089 cells, above the 60,000 of a
+  level, and the earlier two missed hold at BC by 1.6 ps at best. The top
+  missed setup at its AXI4 and AXI4-Lite output ports by 635.2 ps at WC before
+  they were registered, and has not been laid out since (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
 - Block port latencies estimated: the block levels take their far-side
