@@ -143,6 +143,23 @@ module tb_top
     .busy_i      (busy_o)
   );
 
+  bind alc_shared tb_shared_mon u_tb_shared_mon (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_no),
+    .handshake_i({
+      s_axil_awready_o,
+      s_axil_wready_o,
+      s_axil_bvalid_o,
+      s_axil_arready_o,
+      s_axil_rvalid_o,
+      m_axi_awvalid_o,
+      m_axi_wvalid_o,
+      m_axi_bready_o,
+      m_axi_arvalid_o,
+      m_axi_rready_o
+    })
+  );
+
   // The slot table is read only to check the count formed at the ports.
   bind alc_dma tb_read_hold_mon #(
     .NUM_CLIENTS (NUM_CLIENTS),

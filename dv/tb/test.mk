@@ -9,7 +9,7 @@ TB_RTL      := $(if $(wildcard rtl/alc.f),-f rtl/alc.f,\
                rtl/alc_pkg.sv $(filter-out rtl/alc_pkg.sv,$(wildcard rtl/*.sv)))
 TB_SV       := dv/model/alc_dpi_pkg.sv dv/tb/tb_clk_if.sv dv/tb/tb_axil_if.sv \
                dv/tb/tb_axi_if.sv dv/tb/tb_stream_pkg.sv dv/tb/tb_pkg.sv dv/tb/tb_core_mon.sv \
-               dv/tb/tb_slice_mon.sv dv/tb/tb_read_hold_mon.sv dv/tb/tb_top.sv \
+               dv/tb/tb_slice_mon.sv dv/tb/tb_read_hold_mon.sv dv/tb/tb_shared_mon.sv dv/tb/tb_top.sv \
                dv/coverage/alc_cov.sv
 TB_C        := dv/model/alc_model.c dv/model/alc_decode.c dv/model/alc_dpi.c
 TB_DEPS     := $(TB_SV) $(TB_C) $(wildcard dv/tb/*.svh dv/model/*.h rtl/*.sv rtl/*.svh rtl/*.f) \
