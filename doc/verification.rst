@@ -2081,6 +2081,14 @@ seen low between the two sends. Once the dispatch ports had moved out of
 alc_shared, rows 58 and 59 were run again with bash dv/mutants/run.sh -j 1 58
 59, and both were killed in smoke (145 s and 393 s).
 
+With the port register stage of the top, row 59 survived make mutants in a
+fresh clone. The W buffer of the stage sits in reset together with
+alc_shared, so the valid that the mutant leaves ungated never reaches the
+pin. tb_shared_mon, bound to alc_shared in the RTL testbench, now checks
+that every valid and ready at its bus ports is low while its synchronized
+reset is low, and bash dv/mutants/run.sh -j 1 59 killed the row again in
+smoke, at the first clock edge.
+
 9. Job-queue proofs
 ===================
 
@@ -3187,36 +3195,39 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results below were measured on the netlist of the RTL before the port
-register stage of alc_top and have not been measured since. Each target ran
-beside a layout run in detailed route and CI on the same 8-core machine, so
-the times are above those of an idle machine. make gl-top ran the 84 tests
-of the list as it stood before the four abort and strobe tests and the two
-reset tests of section 3 joined it. Those six, spec_host_abort_read and
-spec_host_err_capture have not been run on the netlist.
+The results below were measured on the netlist of the present RTL, with the
+port register stage of the top, while an alc_slice layout and CI ran on the
+same 8-core machine, so the times are above those of an idle machine. make
+gl-top ran all 92 tests of the c2 and c4 builds in the list.
 
 ==============================  ===========================================  ==============
 Figure                          Result                                       Measured by
 ==============================  ===========================================  ==============
-netlist cells and macros        223,782 cells (90,399 and 90,206 in the      make pnr-synth
-                                slices, 43,177 in alc_shared), 83 macros
+netlist cells and macros        228,588 cells (90,455 and 90,171 in the      make pnr-synth
+                                slices, 47,962 in alc_shared and the port
+                                register stage), 83 macros
 control outputs from X          known in every cycle checked, 4 to 216       make gl-reset
-top-level tests                 79 of 84 pass, 1,118,681 extrinsic writes    make gl-top
-                                checked, 5 fail (see below)
-synthesis time                  3,863 s                                      make pnr-synth
-reset run time, peak memory     101 s, 2.5 GB                                make gl-reset
-build and run time              419 s to build, 7,369 s to run the 84 tests  make gl-top
+top-level tests                 92 of 92 pass, 1,391,680 extrinsic writes    make gl-top
+                                checked
+synthesis time                  384 s to 450 s                               make pnr-synth
+reset run time, peak memory     41 s, 2.5 GB                                 make gl-reset
+build and run time              193 s to 198 s to build, 1,960 s to 2,479 s  make gl-top
+                                to run the 92 tests, 1.9 GB
 ==============================  ===========================================  ==============
 
-The tests spec_codec_lengths, spec_codec_windows, spec_codec_scale and
-spec_codec_llr stop at their first job above the limits of the 512-couple
-netlist: a frame longer than 512 couples, which the model rejects as the
-netlist does, or the length 511, which has no DVB-RCS circulation row. The
-tests draw their lengths for the 1,024-couple build of make test-top, where
-they pass, and do not yet scale them to the couples of the build, as the
-smoke test does. spec_host_wdog_wide needs a job of 2^15 to 2^16 cycles,
-and the job it built on the netlist took 20,377 cycles. Its cause was not
-examined, and a fault of the netlist is not ruled out (section 16.30).
+The spec_codec tests take their frame lengths from the couples of the build
+and reach 512 couples on the netlist. spec_host_wdog_wide ran its long job
+at 16 iterations on the largest frame of the build, which takes 20,377 cycles
+at 512 couples on the RTL as on the netlist, short of the 2^15 that its check
+needs. It now sets the iterations from the frame and window and, where that
+still falls short, adds a read latency on the LLR reads, which the watchdog
+counts while the job loads. A netlist built before the write hand-over of
+the AXI4-Lite buffers failed spec_host_b_held, as the RTL of that commit did
+in the same cycle.
+
+The cell counts of two runs of the same RTL differ by tens to hundreds of
+cells in some modules (90,399 and 89,895 against 90,455 and 90,171 in the
+slices), so the synthesis of the flow is not exactly repeatable here.
 
 16. Known issues
 ================
@@ -3363,8 +3374,8 @@ attempt, so the miss stands with these figures.
 16.2 16-core timing only estimated
 ----------------------------------
 
-The 16-core netlist meets 1,876 ps with +137.7 ps after repair_design (`make
-synth`), but without wires or a clock tree, because only the two-core build
+The 16-core netlist meets 1,876 ps with +174.5 ps after repair_design (`make
+synth`, with the port register stage of the top), but without wires or a clock tree, because only the two-core build
 is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
 endpoints before the layout flow buffers them, as in the two-core build
 (section 16.14).
@@ -3722,15 +3733,3 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
-
-16.30 Top-level tests that fail on the 512-couple netlist
----------------------------------------------------------
-
-The tests spec_codec_lengths, spec_codec_windows, spec_codec_scale and
-spec_codec_llr draw frame lengths for the 1,024-couple two-core RTL build.
-On the 512-couple netlist of make gl-top they reach a frame that the
-netlist rejects and fail there (section 15). They pass in make test-top.
-The fix is in the testbench, which must take its lengths from the couples
-of the build. spec_host_wdog_wide also fails on the netlist, with a long
-job of 20,377 cycles where it needs 2^15 to 2^16. It is most likely sized
-for the longer frames of the RTL build as well, but this was not checked.

@@ -103,15 +103,14 @@ rather than the port registers that the port delays assume
 ## Results
 
 The figures below were measured on the RTL as committed, except in the rows
-named here. The rows of `make synth` and `make pnr-shared-floorplan` were
-measured before alc_shared refused completion-ring BASE and SIZE writes during a
-record write (one status bit and one refusal term in alc_csr and
-alc_jobq_cmpl), and the alc_siso and alc_slice blocks do not contain that
-logic. The rows of `make perf-top` were measured on the RTL with the port
-register stage of the top. The half-iteration rows of `make test-core` were
-measured on the RTL with the registered step input of alc_siso, before the
-decode and drain views of alc_core_ctrl and the block ports were
-registered. Cell counts are from the flow's hierarchical synthesis to ASAP7
+named here. The rows of `make pnr-shared-floorplan` were measured before
+alc_shared refused completion-ring BASE and SIZE writes during a record
+write (one status bit and one refusal term in alc_csr and alc_jobq_cmpl),
+and the alc_siso and alc_slice blocks do not contain that logic. The top
+layout rows were measured before the ports of the top were registered. The
+half-iteration rows of `make test-core` were measured on the RTL with the
+registered step input of alc_siso, before the decode and drain views of
+alc_core_ctrl and the block ports were registered. Cell counts are from the flow's hierarchical synthesis to ASAP7
 cells. Timing before layout is estimated after OpenROAD's repair_design,
 with no wires and an ideal clock.
 
@@ -126,8 +125,8 @@ with no wires and an ideal clock.
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
 | same, 4-bit, W = 32 and 64 | 0.16 and 0.15 dB, 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
 | AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
-| cells and macros, 16-core 2,048-couple build | 1,599,288 cells (90,686 per slice, 148,312 in alc_shared), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner | +137.7 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 31 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
+| cells and macros, 16-core 2,048-couple build | 1,603,696 cells (90,686 per slice, 152,720 in alc_shared and the port register stage of the top), 659 macros | | `make synth` |
+| worst setup slack, 16-core build, slow corner | +174.5 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 32 levels (-3,490.9 ps as synthesized) | 0 | `make synth` |
 | cells and macros, two-core 512-couple layout build | 228,588 cells (90,455 and 90,171 in the slices, 47,962 in alc_shared and the port register stage of the top), 83 macros | | `make pnr-synth` |
 | alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
@@ -157,7 +156,7 @@ with no wires and an ideal clock.
 | mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived, row 64 replaced by row 77. Rows 17, 60 and 64 proved equivalent on the present RTL in 847 s beside two layout runs (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 79 of 84 pass with 1,118,681 extrinsic writes checked. Four spec_codec tests fail on frames above the 512 couples of the netlist and spec_host_wdog_wide on a watchdog job too short for its check (16.30). The six newest tests were not run on the netlist (doc/verification.rst section 15) | | `make gl-top` |
+| gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
 | CI run, fresh clone, 8 cores | 3,052 s (lint 30 s, test 914 s, elab 61 s, formal 425 s, coverage 289 s, mutants 1,326 s) beside a top layout run and `make gl-top`, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal, within the aim of 200 CPU-minutes (doc/verification.rst section 16.15) | 1,800 s | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
@@ -187,9 +186,6 @@ run.
   (16.4).
 - Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state
   simulation (16.5).
-- Tests that fail on the 512-couple netlist: four spec_codec tests draw
-  frames that the 512-couple netlist of `make gl-top` rejects, and
-  spec_host_wdog_wide builds a watchdog job too short for its check (16.30).
 - Longer proofs outside CI: `make formal-deep` passes on the present RTL, but
   its proofs take up to 1,778 s each and CI does not run it (16.6).
 - DMA proofs at reduced limits: the alc_dma proofs run at two clients and
