@@ -796,7 +796,7 @@ and on a copy of spec_cring_backlog with WDOG_LIMIT at 200 cycles, each
 test failed, the second with TIMEOUT records.
 
 spec_dispatch_race measures how often a job goes to a busy core while
-another core has just become idle (section 16.28). The monitor tb_slice_mon,
+another core has just become idle (section 16.27). The monitor tb_slice_mon,
 bound to every alc_slice, passes disp_valid_i, disp_ready_o, idle_o, busy_o
 and the tag of disp_ctx_i to the test in every cycle. A dispatch counts as a
 race when its core has busy_o set and another core has idle_o set in the
@@ -1276,6 +1276,15 @@ is allowed for every two cores and every 4 GB of available memory, because
 every build already compiles with two processes and a 16-core testbench
 build or elaboration takes several GB. A mutant row is allowed for every
 core and every 2 GB. The run prints the counts it chose.
+
+A run in a fresh clone of the present RTL, with an empty HOME on an
+otherwise idle 8-core machine, passed in 1,022 s and 96.1 CPU-minutes (user
+and system time, /usr/bin/time), within the aims of 1,800 s and 200
+CPU-minutes. Its targets took 20 s for lint, 247 s for test, 35 s for elab,
+210 s for formal, 92 s for coverage and 419 s for mutants, with 66 of the 68
+mutant rows killed and rows 17 and 60 waived. Earlier runs beside layout
+and proof runs took 2,219 s to 3,052 s. A 2-core machine is estimated, not
+measured, to need about half the CPU time in wall time, near 50 minutes.
 
 The run was shortened in the ways below. None of them drops a check.
 
@@ -3518,46 +3527,7 @@ corners. The slow corner holds by at least 37.3 ps, and setup holds by 255.7
 ps after repair_design. The layout flow buffers these paths, as it did in
 the alc_siso block.
 
-16.15 CI time
--------------
-
-A .ci/run in a fresh clone on 8 cores took 2,219 s and 176.5 CPU-minutes
-(user and system time of the whole run, /usr/bin/time). Its targets took
-37 s for lint, 701 s for test, 72 s for elab, 427 s for formal, 189 s for
-coverage and 793 s for mutants, all passing, with 66 of the 68 mutant rows
-killed and rows 17 and 60 waived. The run is above the aim of 1,800 s and
-within the aim of 200 CPU-minutes. Its first minutes overlapped the last
-reports of a layout run, and its formal, coverage and mutants targets ran
-beside a separate make formal of 552 s and 36 CPU-minutes in another
-clone, so its wall time is above that of an idle machine. It ran before the
-port proof of alc_jobq (jobq_port, section 9.2) joined make formal, which
-adds a proof of about 220 s run beside the others. make test and make
-mutants are the long targets and run in parallel, so a 2-core machine is
-estimated, not measured, to need about half the CPU time, near 90 minutes.
-
-Before that run, once the mutant builds had been cut (section 7), in a
-clone on 8 cores beside the alc_slice layout and
-the builds of other clones, make test took 53.8 CPU-minutes and 1,387 s
-from an empty build folder and compiler cache (TEST_JOBS=2, load about 13),
-against 44.1 CPU-minutes and 993 s before the change at a load of about 9.
-make lint took 1.1 CPU-minutes (76 s) and make coverage 9.4 (381 s), one
-job at a time at a load of about 10, with the coverage figures of the
-README unchanged. Eleven rows of make mutants took 11.6 CPU-minutes against
-39.8 before the change. Scaled to the whole table, make mutants is
-estimated at about 62 CPU-minutes against about 160 before. make elab was
-not run, because the 16-core elaboration needs more memory than the layout
-in detailed route left, and make formal was not run again. The ungrouped 2
-and 4-core builds add about 350 CPU-seconds to make test, and at this load
-the two builds side by side did not shorten make test-top (798 s against
-589 s before).
-
-A later run on the present RTL, with the new top-level tests and the
-completion-ring refusal, took 2,499 s (lint 34 s, test 515 s, elab 77 s,
-formal 415 s, coverage 176 s, mutants 1,282 s) in a fresh clone, beside an
-alc_shared layout run of six threads from placement to global route, which
-slowed the mutant rows most. Its CPU time was not taken.
-
-16.16 Layout memory
+16.15 Layout memory
 -------------------
 
 The detailed route of the alc_slice block peaked at 23.1 GB with four threads
@@ -3574,7 +3544,7 @@ test runs in its first 25 minutes. The third run, at 61,089 cells, took 43
 minutes in detailed route with six threads and peaked at 22.2 GB, with
 almost no swap in use, beside top-level test builds and a gate-level run.
 
-16.17 Abort under DISPATCH_HOLD
+16.16 Abort under DISPATCH_HOLD
 -------------------------------
 
 An abort completes only when the ring's passed descriptors can be validated
@@ -3585,7 +3555,7 @@ completes only after the hold is cleared and a core has taken the jobs ahead
 of it. doc/interface.rst section 9.3 states this, and abort_hold_order
 checks each wait order.
 
-16.18 Register timing seen only through reads
+16.17 Register timing seen only through reads
 ---------------------------------------------
 
 RING_HALT and the completion PROD of doc/interface.rst section 5.2 can only
@@ -3602,7 +3572,7 @@ that meet that cycle. The CTRL change of an abort that ends two cycles after
 its own write is checked there only from the cycle after it, because two
 write responses of the register port come at least three cycles apart.
 
-16.19 Stimulus tied to RTL timing
+16.18 Stimulus tied to RTL timing
 ---------------------------------
 
 Each long-running top-level testbench process (the test sequence, the five
@@ -3622,7 +3592,7 @@ replay the stimulus that failed, and the seeding rests on Verilator 5.052
 behaviour, which `make test-top` checks first with dv/tb/rng_check.sv
 (section 13).
 
-16.20 Abort and watchdog in one cycle
+16.19 Abort and watchdog in one cycle
 -------------------------------------
 
 Section 10 of doc/interface.rst gives ABORTED when a ring abort reaches a job
@@ -3631,14 +3601,14 @@ ports, so spec_abort_race sweeps the abort across it cycle by cycle and
 checks one record per job, ABORTED up to one offset and TIMEOUT after it,
 and ABORT_DONE, but not which offset is the tie.
 
-16.21 Validation time
+16.20 Validation time
 ---------------------
 
 Each descriptor that reaches the profile reads now takes about 24 cycles
 more, because the mask patterns are read twice and the stream lengths are
 formed step by step for the end check.
 
-16.22 Mutant kills that rest on seeds
+16.21 Mutant kills that rest on seeds
 -------------------------------------
 
 Row 59 is killed by the check that no bus valid is high in or just after
@@ -3647,7 +3617,7 @@ when it was measured, on their seeds. Row 53 shows that no top-level test
 reaches the a-priori clip at -217 with an unsaturated result, which only
 test-siso checks.
 
-16.23 Abort windows seen through assertions
+16.22 Abort windows seen through assertions
 -------------------------------------------
 
 Core abort_window and abort_window_crc sweep the abort cycle of a half over
@@ -3661,21 +3631,21 @@ mode, so a build without assertions would miss the second. The window after
 the last step of a decoder-1 pass is placed by the step count of
 doc/units.rst section 6, not by a port event.
 
-16.24 alc_siso steps during a flush
+16.23 alc_siso steps during a flush
 -----------------------------------
 
 The in_ready_o output of alc_siso does not look at its flush, so alc_siso
 relies on alc_core_ctrl never starting a half-iteration before idle_o, which
 only assertions check.
 
-16.25 Abort waits for the permutation
+16.24 Abort waits for the permutation
 -------------------------------------
 
 The alc_perm unit is not cancelled with the fetch, so an abort just after a
 decoder-1 pass waits up to 12 cycles for a permutation set-up whose result is
 discarded.
 
-16.26 Priority test timing
+16.25 Priority test timing
 --------------------------
 
 The stalled phase of tb_ctrl prio waits a fixed 500 cycles per step against
@@ -3687,7 +3657,7 @@ higher-ring dispatches after a descriptor's last beat, both fetched before
 it, is proved on alc_jobq at one core and two rings (`make formal`, section
 9), not at four rings.
 
-16.27 Widths defined again in the alc_siso units
+16.26 Widths defined again in the alc_siso units
 ------------------------------------------------
 
 The three children of alc_siso define their window, offset and head widths
@@ -3696,7 +3666,7 @@ changes the sources of the saved alc_siso block, which would then have to be
 laid out again, so they are changed when alc_siso is laid out again for
 another reason.
 
-16.28 Dispatch race after a core frees
+16.27 Dispatch race after a core frees
 --------------------------------------
 
 alc_jobq picks a core from copies of idle_o and disp_ready_o that are two

@@ -157,7 +157,7 @@ with no wires and an ideal clock.
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, 8 cores | 3,052 s (lint 30 s, test 914 s, elab 61 s, formal 425 s, coverage 289 s, mutants 1,326 s) beside a top layout run and `make gl-top`, CPU time not taken. The last CPU figure, 176.5 CPU-minutes, is from an earlier RTL before the port proof of alc_jobq joined make formal, within the aim of 200 CPU-minutes (doc/verification.rst section 16.15) | 1,800 s | `.ci/run` |
+| CI run, fresh clone, empty HOME, otherwise idle 8-core machine | 1,022 s and 96.1 CPU-minutes (lint 20 s, test 247 s, elab 35 s, formal 210 s, coverage 92 s, mutants 419 s), all passing (doc/verification.rst section 7) | 1,800 s, 200 CPU-minutes | `.ci/run` |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -205,35 +205,32 @@ run.
 - Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro
   paths of the two-core build miss hold at BC by up to 12.3 ps before the
   layout flow buffers them (16.14).
-- CI time: `.ci/run` took 2,219 s on 8 cores partly beside a proof run and
-  3,052 s beside a layout run and gate-level tests, above the 1,800 s aim, and
-  176.5 CPU-minutes in the first, within the 200 CPU-minute aim (16.15).
-- Layout memory: the detailed route of alc_slice peaked at 21.8 GB with six
-  threads and 23.1 GB with four before the port registers, so each layout
-  level makes a 16 GB swap file (16.16).
+- Layout memory: the detailed route of alc_slice peaked at 21.8 GB and, at
+  61,089 cells, 22.2 GB with six threads, and 23.1 GB with four before the
+  port registers, so each layout level makes a 16 GB swap file (16.15).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD
-  completes only after the hold is cleared (16.17).
+  completes only after the hold is cleared (16.16).
 - Register timing seen only through reads: RING_HALT and the completion PROD
-  are checked at the top level only to within two cycles (16.18).
+  are checked at the top level only to within two cycles (16.17).
 - Stimulus tied to RTL timing: some testbench draws still depend on design
   timing, so a fixed seed may not replay the same stimulus after an RTL change
-  (16.19).
+  (16.18).
 - Abort and watchdog in one cycle: the tie between an abort and a watchdog
-  expiry in one cycle is not checked at its exact offset (16.20).
+  expiry in one cycle is not checked at its exact offset (16.19).
 - Validation time: each descriptor that reaches the profile reads takes about
-  24 cycles more than planned (16.21).
+  24 cycles more than planned (16.20).
 - Mutant kills that rest on seeds: rows 59 and 53 are killed only through
-  particular seeds or the unit test (16.22).
+  particular seeds or the unit test (16.21).
 - Abort windows seen through assertions: one abort fix of alc_core_ctrl is
-  caught only by assertions, not by the scoreboard (16.23).
+  caught only by assertions, not by the scoreboard (16.22).
 - alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start
-  a half-iteration during a flush (16.24).
+  a half-iteration during a flush (16.23).
 - Abort waits for the permutation: an abort just after a decoder-1 pass waits
-  up to 12 cycles for alc_perm (16.25).
-- Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.26).
+  up to 12 cycles for alc_perm (16.24).
+- Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.25).
 - Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and
-  alc_siso_bound define their window, offset and head widths locally (16.27).
+  alc_siso_bound define their window, offset and head widths locally (16.26).
 - Dispatch race after a core frees: a job picked in the two cycles after a
   core becomes idle can go to a busy core and wait there for a whole decode of
   the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
-  random traffic met no such race in 1,536 dispatches (16.28).
+  random traffic met no such race in 1,536 dispatches (16.27).
