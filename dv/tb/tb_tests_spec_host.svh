@@ -1407,26 +1407,24 @@ class tb_tests_spec_host extends tb_tests_spec_codec;
     if (env.sb.jobs.exists(job.tag)) tb_error("retried record missing");
   endtask
 
-  // A first trial finds the offset at which the clear lands at no delay,
-  // and the trials after it aim at offsets -3 to 3. Offsets 0 and 1 must
-  // both be reached, because together they place the capture in one cycle.
+  virtual task race_trial(race_e kind, int delay, output longint delta);
+    if (kind == RACE_RETRY_CAPTURE) begin
+      capture_race(delay, delta);
+    end else begin
+      super.race_trial(kind, delay, delta);
+    end
+  endtask
+
+  // Offsets 0 and 1 must both be reached, because together they place the
+  // capture in one cycle.
   task capture_sweep();
     longint base;
-    longint delta;
     int     reached[longint];
-    string  text;
-    capture_race(0, base);
-    if (base > 1000) return;
-    reached[base] = 1;
-    for (int target = -3; target <= 3; target++) begin
-      if (target - base < 0) continue;
-      capture_race(int'(target - base), delta);
-      if (delta > 1000) return;
-      reached[delta] = 1;
-    end
-    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
+    bit     done;
+    race_offsets(RACE_RETRY_CAPTURE, base, reached, done);
+    if (!done) return;
     tb_info($sformatf("ERR_STATUS cleared near the capture by a retry: offsets reached%s",
-                      text));
+                      offsets_text(reached)));
     if (!reached.exists(0) || !reached.exists(1)) begin
       tb_error("ERR_STATUS clear did not reach offsets 0 and 1 of the capture");
     end

@@ -337,7 +337,8 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
   typedef enum int {
     RACE_IRQ_CLEAR,
     RACE_ERR_CLEAR,
-    RACE_RING_CTRL
+    RACE_RING_CTRL,
+    RACE_RETRY_CAPTURE
   } race_e;
 
   // IRQ_STATUS.RECORD and JOB_ERR, set at t + 4, cleared by a write of
@@ -467,22 +468,24 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
     env.axil.write(ALC_REG_ERR_STATUS, 32'h1);
   endtask
 
-  task race_trial(race_e kind, int delay, output longint delta);
+  // The retry capture race lives with its test in tb_tests_spec_host,
+  // which extends this task.
+  virtual task race_trial(race_e kind, int delay, output longint delta);
     case (kind)
       RACE_IRQ_CLEAR: race_irq_clear(delay, delta);
       RACE_ERR_CLEAR: race_err_clear(delay, delta);
-      default: race_ring_ctrl(delay, delta);
+      RACE_RING_CTRL: race_ring_ctrl(delay, delta);
+      default: tb_error($sformatf("race kind %s has no trial here", kind.name()));
     endcase
   endtask
 
   // A first trial finds the offset of the write at no delay, and the
   // trials after it aim at offsets -3 to 3. Every trial is checked at the
-  // offset it reached, and offset 0 must be among them.
-  task race_sweep(race_e kind, string what);
-    longint base;
+  // offset it reached. done stays clear when a trial could not run.
+  task race_offsets(race_e kind, output longint base, output int reached[longint],
+                    output bit done);
     longint delta;
-    int     reached[longint];
-    string  text;
+    done = 1'b0;
     race_trial(kind, 0, base);
     if (base > 1000) return;
     reached[base] = 1;
@@ -490,15 +493,32 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
       if (target - base < 0) continue;
       race_trial(kind, int'(target - base), delta);
       if (delta > 1000) return;
-      reached[delta] = reached.exists(delta) ? reached[delta] + 1 : 1;
+      reached[delta] = 1;
     end
+    done = 1'b1;
+  endtask
+
+  function string offsets_text(int reached[longint]);
+    string text;
+    text = "";
+    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
+    return text;
+  endfunction
+
+  // Offset 0 must be among the offsets reached, with one more trial aimed
+  // at it when the sweep missed it.
+  task race_sweep(race_e kind, string what);
+    longint base;
+    longint delta;
+    int     reached[longint];
+    bit     done;
+    race_offsets(kind, base, reached, done);
+    if (!done) return;
     if (!reached.exists(0)) begin
       race_trial(kind, int'(-base), delta);
       if (delta < 1000) reached[delta] = 1;
     end
-    text = "";
-    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
-    tb_info($sformatf("%s: write offsets reached%s", what, text));
+    tb_info($sformatf("%s: write offsets reached%s", what, offsets_text(reached)));
     if (!reached.exists(0)) tb_error($sformatf("%s: the write never met the event cycle", what));
   endtask
 
@@ -569,15 +589,13 @@ class tb_tests_spec_regs extends tb_tests_spec_jobs;
   task idle_abort_sweep();
     longint delta;
     int     reached[longint];
-    string  text;
     for (int gap = 0; gap <= 5; gap++) begin
       race_idle_abort(gap, delta);
       if (delta > 1000) return;
       reached[delta] = 1;
     end
-    text = "";
-    foreach (reached[d]) text = {text, $sformatf(" %0d", d)};
-    tb_info($sformatf("ring CTRL written as its idle abort ends: write offsets reached%s", text));
+    tb_info($sformatf("ring CTRL written as its idle abort ends: write offsets reached%s",
+                      offsets_text(reached)));
     if (!reached.exists(2)) begin
       tb_error("ring CTRL written as its idle abort ends: no write two cycles after the end");
     end
