@@ -513,12 +513,24 @@ fetches nothing. Every write to CTRL with WSTRB[0] set sets ENABLE from bit 0
 and requests an abort if bit 1 is 1, so an abort of a running ring is
 requested by writing 0x3. A write to CTRL with WSTRB[0] clear changes nothing.
 
-An enabled ring that is not halted or aborting fetches the descriptors from
-CONS up to PROD. CONS advances past a descriptor when its data returns, in
-ring order, and every descriptor that CONS passes gets exactly one completion
-record. Disabling a ring stops further fetches and clears HALTED. Descriptor
-data that returns after the ring was disabled, halted or set aborting is
-dropped and does not advance CONS.
+A ring is active (STATUS.ACTIVE) while it is enabled, not halted, not
+aborting and SIZE is not 0, and an active ring fetches the descriptors from
+CONS up to PROD. The data of a descriptor returns when the job queue takes
+its last beat, which can be well after the port took that beat, because the
+read data of all clients passes through one reorder buffer. CONS advances
+past a descriptor when its data returns, in ring order, and every descriptor
+that CONS passes gets exactly one completion record. Disabling a ring stops
+further fetches and clears HALTED. A read requested before the ring was
+disabled, halted or set aborting can still reach the port after that.
+Descriptor data that returns after the ring was disabled, halted or set
+aborting is dropped, does not advance CONS and gets no record, also when its
+read failed.
+
+STATUS.READS_PENDING is set while a descriptor read of the ring is
+outstanding, from the cycle the read is requested inside the block to the
+cycle the job queue takes its last beat. It therefore stays set while the
+request waits for the read port and while the data waits in the reorder
+buffer.
 
 Ring 0 has the highest priority. Fetch serves the lowest-numbered ring with
 work. Validation takes the fetched descriptor of the lowest-numbered ring,
