@@ -472,7 +472,7 @@ Each descriptor ring has the registers below, at the ring's base offset.
      - BASE_HI
      - RW
      - 0
-     - 15:0 base address bits 47:32
+     - 15:0 base address bits 47:32, and software writes the bits at or above ADDR_WIDTH as zero
    * - 0x08
      - SIZE
      - RW
@@ -570,7 +570,7 @@ The completion ring has the registers below, at offset 0x0180.
      - BASE_HI
      - RW
      - 0
-     - 15:0 base address bits 47:32
+     - 15:0 base address bits 47:32, and software writes the bits at or above ADDR_WIDTH as zero
    * - 0x08
      - SIZE
      - RW
