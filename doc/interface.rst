@@ -604,12 +604,13 @@ while the ring is enabled and not full, and otherwise wait in order. The
 block writes the record at PROD, waits for its write response, then advances
 PROD and sets IRQ_STATUS.RECORD. A record write is started only while the
 ring is enabled, and once started it runs to its write response even if
-ENABLE is cleared meanwhile. STATUS.WRITING reads 1 from its start to that
-response. Writing BASE_LO, BASE_HI or SIZE while the ring is enabled or
-STATUS.WRITING is 1 returns SLVERR and changes nothing, because the record
-in flight would otherwise land in the old ring and advance PROD in the new
-one. An accepted write to SIZE, whatever its strobes, sets PROD and CONS to
-0.
+ENABLE is cleared meanwhile. STATUS.WRITING reads 1 from the cycle the
+block starts the record write, which can be before its AW reaches the port,
+to the cycle the job queue takes its write response. Writing BASE_LO,
+BASE_HI or SIZE while the ring is enabled or STATUS.WRITING is 1 returns
+SLVERR and changes nothing, because the record in flight would otherwise
+land in the old ring and advance PROD in the new one. An accepted write to
+SIZE, whatever its strobes, sets PROD and CONS to 0.
 
 5.5 Profiles
 ------------
