@@ -682,12 +682,13 @@ The taps, period, window and prologue fields have the meaning given in the
 decoder specification. WINDOW64 selects W = 64 (else 32). SCALE entry ``i``
 scales both half-iterations of iteration ``i``.
 
-Offsets 0x008 to 0x13C hold the tables, which have no reset value (section
-4), and reads of them are allowed at any time. A write to a table word while
-the profile is LOCKED returns SLVERR and changes nothing. CTRL.ENABLE may be
-written at any time. Clearing it makes every later validation reject the
-profile with PROFILE_DISABLED, and the tables unlock once REFS reaches zero.
-Offsets inside the block that are not listed return SLVERR.
+The listed offsets from 0x008 to 0x13C hold the tables, which have no reset
+value (section 4), and reads of them are allowed at any time. A write to a
+table word while the profile is LOCKED returns SLVERR and changes nothing.
+CTRL.ENABLE may be written at any time. Clearing it makes every later
+validation reject the profile with PROFILE_DISABLED, and the tables unlock
+once REFS reaches zero. Offsets inside the block that are not listed return
+SLVERR.
 
 REFS counts the descriptors whose validation has taken the profile and is
 copying its tables into the job. The reference is released after the last
@@ -856,8 +857,9 @@ below.
      - CRC_VALUE
      - final CRC register
 
-Fields that a job did not reach are zero. A rejected, aborted or timed-out
-job and one with a read error have zero in words 2 and 3.
+Bits not listed are zero. Fields that a job did not reach are zero. A
+rejected, aborted or timed-out job and one with a read error have zero in
+words 2 and 3.
 
 A job that ends with WRITE_ERR has been decoded in full, and a failed output
 write does not stop its other writes. Its words 2 and 3 hold the values that
