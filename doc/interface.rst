@@ -1073,6 +1073,8 @@ The outcomes where requests meet on one resource are listed below.
      - the bit stays set
    * - ERR_STATUS cleared by a write whose BVALID rises in the cycle after an error record is captured
      - the new record is captured, VALID is set and OVERFLOW is clear
+   * - CWERR_SLOT retry write whose BVALID rises in the cycle after the failing response sets PENDING
+     - no retry, and PENDING stays set
    * - ring CTRL write whose BVALID rises in the cycle after the abort of that ring finishes
      - the ring ends disabled with ABORT clear, whatever the write held
    * - AXI4-Lite read and write of the same register taken at the port in one cycle
