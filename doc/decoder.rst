@@ -53,9 +53,12 @@ of the extrinsic RAMs holds LA in bits 7:0, LB in bits 15:8 and LC in bits
 
 The encoder state is ``S = (s1, s2, s3)`` with index ``4 s1 + 2 s2 + s3``.
 The profile gives the feedback taps ``f`` (3 bits), the Y taps ``g`` and the W
-taps ``h`` (4 bits each) and the trellis period ``p``. Input couple ``(A, B)``
-enters with the DVB-RCS injection: A enters the first adder only, and B
-enters all three.
+taps ``h`` (4 bits each) and the trellis period ``p``, which must satisfy
+``G^p = I`` for the zero-input state map ``G`` of section 2.2. Validation
+does not check this, and for any other ``p`` the re-encoded parity bits, the
+end-state flag and the channel error count are undefined. Input couple
+``(A, B)`` enters with the DVB-RCS injection: A enters the first adder only,
+and B enters all three.
 
 .. code-block:: text
 
