@@ -314,7 +314,7 @@ listed below.
    * - PR-3
      - For two cycles after a core's last half frees, alc_jobq still sees the core busy, so a job picked then goes to the free half of a busy core and waits a whole decode while an idle core exists.
      - minor
-     - None in the pick. The window is listed with its cost, at most one decode of 67,456 cycles at N = 2,048 and 16 iterations (doc/verification.rst section 16.27).
+     - None in the pick. The two-cycle view is specified in doc/interface.rst section 5.3, and its cost, at most one decode of 67,456 cycles at N = 2,048 and 16 iterations, is given in doc/verification.rst section 3.
      - make test-top, test spec_dispatch_race: no race in 1,536 random dispatches over 16 seeds, and the release sweep shows the two-cycle window
    * - PR-4
      - The slice reached 58,547 cells at global route against the 60,000-cell limit before detailed route and hold repair, with about 885 cells in each slice-side port buffer.

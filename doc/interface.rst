@@ -541,8 +541,11 @@ fetched before it. Records of one ring may therefore complete out of ring
 order.
 
 A job is dispatched to a core with a free half, to an idle core (both
-halves free) first and to the lowest-numbered core among equals. A core
-that has just been sent a job is not picked again in the next two cycles.
+halves free) first and to the lowest-numbered core among equals. The pick
+sees each core as it stood two cycles earlier, so a core whose last busy
+half becomes free in cycle t counts as idle from cycle t + 2, and a job
+picked before then can go to the free half of a busy core. A core that has
+just been sent a job is not picked again in the next two cycles.
 
 At most two validated jobs wait for dispatch. While two wait, because
 DISPATCH_HOLD is set or no core has a free half, validation takes no further

@@ -796,14 +796,16 @@ and on a copy of spec_cring_backlog with WDOG_LIMIT at 200 cycles, each
 test failed, the second with TIMEOUT records.
 
 spec_dispatch_race measures how often a job goes to a busy core while
-another core has just become idle (section 16.27). The monitor tb_slice_mon,
-bound to every alc_slice, passes disp_valid_i, disp_ready_o, idle_o, busy_o
-and the tag of disp_ctx_i to the test in every cycle. A dispatch counts as a
-race when its core has busy_o set and another core has idle_o set in the
-same cycle or one of the two before, without a job of its own since. The
-core monitor gives the cycles in which the half of each job becomes READY
-and DECODING. The extra wait of a raced job is its time in READY less the
-least time of a job sent to an idle core, which was one cycle in every run.
+another core has just become idle, which the two-cycle view of the dispatch
+pick allows (section 5.3 of the interface specification). The monitor
+tb_slice_mon, bound to every alc_slice, passes disp_valid_i, disp_ready_o,
+idle_o, busy_o and the tag of disp_ctx_i to the test in every cycle. A
+dispatch counts as a race when its core has busy_o set and another core has
+idle_o set in the same cycle or one of the two before, without a job of its
+own since. The core monitor gives the cycles in which the half of each job
+becomes READY and DECODING. The extra wait of a raced job is its time in
+READY less the least time of a job sent to an idle core, which was one cycle
+in every run.
 
 The test first runs 96 jobs in six batches on the two-core build, drawn as
 in the random test and placed on random rings, with a gap of up to 6,000
@@ -827,6 +829,20 @@ two or more cycles later went to core 1. With the seed of the list the two
 raced jobs waited 10,044 and 16,985 cycles longer than on an idle core, the
 second behind a decode of 17,837 cycles, and 16,985 cycles was the longest
 wait of the 16 seeds.
+
+A raced job loads during the decode of the job ahead, because the load port
+of alc_core holds one job from its handshake until load_done_i (doc/units.rst
+section 5.1). It then waits at most one whole decode, plus the amount by
+which the load of the job ahead is longer than its own. At N = 2,048, 16
+iterations, W = 32 and Lp = 64 the bounds of doc/units.rst section 6 give
+2 x 2,168 + 30 x 2,104 = 67,456 cycles for one decode, or 126.6 µs at
+533 MHz. The CRC hold of a CRC early-stop mode can add up to ceil(N/8) - W =
+224 cycles to each half-iteration, 74,624 cycles or 140.0 µs in all. Because
+a race idles one core for at most one decode, a rate r of raced dispatches
+costs at most r / (1 + r) of the throughput, and no race in the 1,536 random
+dispatches bounds r below 3 in 1,536 (0.2 %) at 95 % confidence. A race needs
+an idle core, so it lengthens the wait of single jobs below full load and
+does not lower the peak throughput.
 
 The spec_codec tests draw their jobs at the corner values of the decoder
 specification and check each one against figures worked out from that
@@ -3665,41 +3681,3 @@ locally instead of taking the package types of alc_pkg. Changing them
 changes the sources of the saved alc_siso block, which would then have to be
 laid out again, so they are changed when alc_siso is laid out again for
 another reason.
-
-16.27 Dispatch race after a core frees
---------------------------------------
-
-alc_jobq picks a core from copies of idle_o and disp_ready_o that are two
-cycles old (doc/units.rst section 4). For two cycles after the last half of
-a core becomes free, that core still looks busy, so a job picked then goes
-to the free half of a busy core of lower index under the rule of idle cores
-first and the lowest index among equals (doc/interface.rst section 5.3). It
-waits there for the decode of the job ahead while the other core stays idle.
-The pick is not changed.
-
-The wait is longest when the job ahead has just been dispatched. The load
-port of alc_core holds one job from its handshake until load_done_i
-(doc/units.rst section 5.1), so the raced job loads during the decode of the
-job ahead and then waits one whole decode, plus the amount by which the load
-of the job ahead is longer than its own. At N = 2,048 and 16 iterations the
-decode runs 2I = 32 half-iterations, and the first of each decoder adds the
-prologue of Lp couples (doc/decoder.rst sections 6.1 to 6.3). With W = 32,
-Lp = 64 and the bounds of doc/units.rst section 6, N + W + Lp + 24 = 2,168
-cycles for those two and N + W + 24 = 2,104 cycles for the other 30, one
-decode takes 2 x 2,168 + 30 x 2,104 = 67,456 cycles, or 126.6 µs at 533 MHz.
-In a CRC early-stop mode the CRC hold can add up to ceil(N/8) - W = 224
-cycles to each half-iteration (section 16.10), 74,624 cycles or 140.0 µs in
-all.
-
-spec_dispatch_race met no race in the 96 dispatches of random traffic of its
-run in `make test-top` on the two-core build, nor in 1,440 more on 15 other
-seeds run alone (section 3), so no throughput was lost at the measured rate.
-Because a race idles one core for at most one decode, a rate r of raced
-dispatches costs at most r / (1 + r) of the throughput. No race in 1,536
-dispatches bounds r below 3 in 1,536 (0.2 %) at 95 % confidence, and the
-loss with it. A race needs an idle core, so it lengthens the wait of single
-jobs below full load and does not lower the peak throughput. The release
-sweep of the same test shows the window. A job that reaches the slices in
-the cycle a core becomes idle, or one cycle later, goes to the busy core,
-and with the seed of the list one such job waited 16,985 cycles behind a
-decode of 17,837 cycles at N = 1,024.

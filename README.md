@@ -230,7 +230,3 @@ run.
 - Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.25).
 - Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and
   alc_siso_bound define their window, offset and head widths locally (16.26).
-- Dispatch race after a core frees: a job picked in the two cycles after a
-  core becomes idle can go to a busy core and wait there for a whole decode of
-  the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
-  random traffic met no such race in 1,536 dispatches (16.27).
