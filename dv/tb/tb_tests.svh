@@ -1131,36 +1131,66 @@ class tb_tests;
     if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
 
-  // Same measurement on a punctured mask, a narrower LLR or the long window
-  task perf_latency_at(int mask, int llr_width, int lsb_scale, int window64);
-    tb_profile prof;
-    tb_job     job;
-    longint    latency;
+  // Same measurement on a punctured mask, a narrower LLR, the long window,
+  // an unmet CRC early stop or the re-encoder off
+  task perf_latency_at(int mask, int llr_width, int lsb_scale, int window64,
+                       int es_mode = ALC_ES_OFF, int reenc_mode = ALC_REENC_MOTHER);
+    tb_profile   prof;
+    tb_job       job;
+    longint      latency;
+    logic [31:0] words[4];
+    int          slot;
+    int          exp_status;
     env.mem.set_fixed(200);
     env.axil.delay_pct = 0;
     prof = new();
     prof.set_dvb_rcs(752);
     prof.window64 = window64;
+    if (es_mode != ALC_ES_OFF) begin
+      prof.crc_len  = 16;
+      prof.crc_poly = 'h1021;
+      prof.crc_init = 'hFFFF;
+    end
     env.program_profile(0, prof);
     job            = env.new_job(0, 752);
     job.mask       = mask;
     job.iterations = 6;
-    job.es_mode    = ALC_ES_OFF;
+    job.es_mode    = es_mode;
     job.llr_width  = llr_width;
     job.lsb_scale  = lsb_scale;
     job.replicas   = 1;
-    job.reenc_mode = ALC_REENC_MOTHER;
+    job.reenc_mode = reenc_mode;
     job.stim       = TB_STIM_NOISY;
+
+    // The opposed stimulus of a single replica gives every value full scale
+    // towards bit 0, so the decisions stay zero. Their CRC register is then
+    // INIT times a power of x, never zero, and the early stop is never met.
+    if (es_mode != ALC_ES_OFF) job.stim = TB_STIM_OPPOSED;
     env.prepare(job);
     env.submit(job, 0);
     env.wait_idle();
     latency = env.cring_region.last_write - job.llr_region[0].last_read;
-    tb_info($sformatf({"PERF latency: mask %0d, %0d-bit, W %0d: %0d cycles from last LLR beat",
-                       " to record (target 11500)"}, mask, llr_width, window64 ? 64 : 32,
-                      latency));
+    tb_info($sformatf({"PERF latency: mask %0d, %0d-bit, W %0d, early stop %0d, re-encoder %0d:",
+                       " %0d cycles from last LLR beat to record (target 11500)"}, mask,
+                      llr_width, window64 ? 64 : 32, es_mode, reenc_mode, latency));
     tb_info($sformatf("PERF stream of %0d beats, first extrinsic write %0d cycles after its last",
                       job.llr_region[0].read_bytes / 16,
                       job.first_mon - job.llr_region[0].last_read));
+
+    // the record itself, so that an early stop cannot pass
+    slot = (env.cring_cons - 1) & ((1 << env.cring_log2) - 1);
+    for (int i = 0; i < 4; i++) words[i] = env.mem.peek32(env.cring_base + 16 * slot + 4 * i);
+    tb_info($sformatf({"PERF record: status %02h, %0d half-iterations, CRC_CHECKED %0d,",
+                       " CRC_PASS %0d"}, words[1][7:0], words[2][5:0], words[2][10],
+                      words[2][8]));
+    exp_status = (es_mode == ALC_ES_OFF) ? ALC_ST_OK : ALC_ST_NOT_CONVERGED;
+    if (words[0] != job.tag || words[1][7:0] != 8'(exp_status) || words[2][5:0] != 6'd12 ||
+        words[2][8] != 1'b0 || words[2][10] != 1'(es_mode != ALC_ES_OFF)) begin
+      tb_error($sformatf({"PERF latency record %h %h %h %h, expected tag %h, status %02h,",
+                          " 12 half-iterations, CRC_PASS 0 and CRC_CHECKED %0d"}, words[0],
+                         words[1], words[2], words[3], job.tag, exp_status,
+                         es_mode != ALC_ES_OFF));
+    end
     if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
 
@@ -1219,6 +1249,12 @@ class tb_tests;
       "perf_latency_r45": perf_latency_at(1, 6, 8, 0);
       "perf_latency_r67": perf_latency_at(2, 6, 8, 0);
       "perf_latency_w64": perf_latency_at(0, 8, 2, 1);
+      "perf_latency_4b_r45": perf_latency_at(1, 4, 8, 1);
+      "perf_latency_4b_r67": perf_latency_at(2, 4, 8, 1);
+      "perf_latency_crc_r67": perf_latency_at(2, 4, 8, 0, ALC_ES_CRC);
+      "perf_latency_crc_w64": perf_latency_at(0, 8, 2, 1, ALC_ES_CRC);
+      "perf_latency_worst": perf_latency_at(2, 4, 8, 1, ALC_ES_CRC);
+      "perf_latency_noreenc": perf_latency_at(2, 4, 8, 1, ALC_ES_CRC, ALC_REENC_OFF);
       "axi_desc_err": test_axi_desc_err();
       "axi_llr_err": test_axi_llr_err();
       "axi_wr_err": test_axi_wr_err();
