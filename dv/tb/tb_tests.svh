@@ -1132,7 +1132,7 @@ class tb_tests;
   endtask
 
   // Same measurement on a punctured mask, a narrower LLR, the long window,
-  // an unmet CRC early stop or the re-encoder off
+  // an early stop that is never met or the re-encoder off
   task perf_latency_at(int mask, int llr_width, int lsb_scale, int window64,
                        int es_mode = ALC_ES_OFF, int reenc_mode = ALC_REENC_MOTHER);
     tb_profile   prof;
@@ -1146,7 +1146,7 @@ class tb_tests;
     prof = new();
     prof.set_dvb_rcs(752);
     prof.window64 = window64;
-    if (es_mode != ALC_ES_OFF) begin
+    if (es_mode >= ALC_ES_CRC) begin
       prof.crc_len  = 16;
       prof.crc_poly = 'h1021;
       prof.crc_init = 'hFFFF;
@@ -1160,12 +1160,17 @@ class tb_tests;
     job.lsb_scale  = lsb_scale;
     job.replicas   = 1;
     job.reenc_mode = reenc_mode;
-    job.stim       = TB_STIM_NOISY;
 
     // The opposed stimulus of a single replica gives every value full scale
     // towards bit 0, so the decisions stay zero. Their CRC register is then
-    // INIT times a power of x, never zero, and the early stop is never met.
-    if (es_mode != ALC_ES_OFF) job.stim = TB_STIM_OPPOSED;
+    // INIT times a power of x, never zero, and the CRC never passes. The
+    // stable rule needs decisions that keep changing, which random LLRs give
+    // with this seed, and the record check below fails any run that stops.
+    case (es_mode)
+      ALC_ES_CRC: job.stim = TB_STIM_OPPOSED;
+      ALC_ES_STABLE, ALC_ES_EITHER: job.stim = TB_STIM_RANDOM;
+      default: job.stim = TB_STIM_NOISY;
+    endcase
     env.prepare(job);
     env.submit(job, 0);
     env.wait_idle();
@@ -1185,11 +1190,11 @@ class tb_tests;
                       words[2][8]));
     exp_status = (es_mode == ALC_ES_OFF) ? ALC_ST_OK : ALC_ST_NOT_CONVERGED;
     if (words[0] != job.tag || words[1][7:0] != 8'(exp_status) || words[2][5:0] != 6'd12 ||
-        words[2][8] != 1'b0 || words[2][10] != 1'(es_mode != ALC_ES_OFF)) begin
+        words[2][8] != 1'b0 || words[2][10] != 1'(es_mode >= ALC_ES_CRC)) begin
       tb_error($sformatf({"PERF latency record %h %h %h %h, expected tag %h, status %02h,",
                           " 12 half-iterations, CRC_PASS 0 and CRC_CHECKED %0d"}, words[0],
                          words[1], words[2], words[3], job.tag, exp_status,
-                         es_mode != ALC_ES_OFF));
+                         es_mode >= ALC_ES_CRC));
     end
     if (latency > 11500) tb_error("PERF latency misses its target");
   endtask
@@ -1255,6 +1260,8 @@ class tb_tests;
       "perf_latency_crc_w64": perf_latency_at(0, 8, 2, 1, ALC_ES_CRC);
       "perf_latency_worst": perf_latency_at(2, 4, 8, 1, ALC_ES_CRC);
       "perf_latency_noreenc": perf_latency_at(2, 4, 8, 1, ALC_ES_CRC, ALC_REENC_OFF);
+      "perf_latency_stable": perf_latency_at(2, 4, 8, 1, ALC_ES_STABLE);
+      "perf_latency_either": perf_latency_at(2, 4, 8, 1, ALC_ES_EITHER);
       "axi_desc_err": test_axi_desc_err();
       "axi_llr_err": test_axi_llr_err();
       "axi_wr_err": test_axi_wr_err();
