@@ -1117,10 +1117,19 @@ average 11.4 beats, and with 15.5 of them outstanding at a 200-cycle latency
 the port carries less than one beat per clock.
 
 The latency runs from the last LLR beat read to the completion record
-write, for one job of N = 752 at six iterations, early stop off, the
-mother-rate re-encoder on and a 200-cycle memory latency, on an idle core.
-It was measured by ``make perf-top`` on the same RTL, with the points listed
-below. The port register stage adds one cycle at each end of this span.
+write, for one job of N = 752 at six iterations on an idle core, with the
+DVB-RCS profile and a 200-cycle memory latency. It must stay at or below
+11,500 cycles at every rate, LLR width, window and early-stop mode. A job
+that meets its early stop ends sooner, so each early-stop point is a job
+that never meets its rule and runs all 12 half-iterations to NOT_CONVERGED.
+In the CRC and either modes the profile has CRC_LEN 16 (POLY 0x1021, INIT
+0xFFFF). The CRC points take LLRs at full scale towards bit 0, whose
+all-zero decisions can never pass this CRC, and the stable and either
+points take random LLRs. The port register stage adds one cycle at each
+end of this span.
+
+Every point is a test of ``make perf-top`` and is listed below. The figures
+were measured on the present RTL, and the last eight miss the target.
 
 .. list-table:: Latency from the last LLR beat to the record
    :header-rows: 1
@@ -1129,24 +1138,90 @@ below. The port register stage adds one cycle at each end of this span.
      - rate
      - LLR width
      - W
+     - early stop
+     - REENC_MODE
      - latency
    * - perf_latency
      - 1/3
      - 8 bits
      - 32
+     - off
+     - 1
      - 10,823 cycles
    * - perf_latency_r45
      - 4/5
      - 6 bits
      - 32
+     - off
+     - 1
      - 10,910 cycles
    * - perf_latency_r67
      - 6/7
      - 6 bits
      - 32
+     - off
+     - 1
      - 10,875 cycles
    * - perf_latency_w64
      - 1/3
      - 8 bits
      - 64
+     - off
+     - 1
      - 11,207 cycles
+   * - perf_latency_4b_r45
+     - 4/5
+     - 4 bits
+     - 64
+     - off
+     - 1
+     - 11,576 cycles
+   * - perf_latency_4b_r67
+     - 6/7
+     - 4 bits
+     - 64
+     - off
+     - 1
+     - 11,572 cycles
+   * - perf_latency_crc_r67
+     - 6/7
+     - 4 bits
+     - 32
+     - CRC
+     - 1
+     - 11,842 cycles
+   * - perf_latency_crc_w64
+     - 1/3
+     - 8 bits
+     - 64
+     - CRC
+     - 1
+     - 11,541 cycles
+   * - perf_latency_worst
+     - 6/7
+     - 4 bits
+     - 64
+     - CRC
+     - 1
+     - 11,906 cycles
+   * - perf_latency_noreenc
+     - 6/7
+     - 4 bits
+     - 64
+     - CRC
+     - 0
+     - 11,901 cycles
+   * - perf_latency_stable
+     - 6/7
+     - 4 bits
+     - 64
+     - stable
+     - 1
+     - 11,572 cycles
+   * - perf_latency_either
+     - 6/7
+     - 4 bits
+     - 64
+     - either
+     - 1
+     - 11,906 cycles

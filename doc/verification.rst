@@ -138,7 +138,11 @@ test-top-full      full                                                 16 cores
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
-                   perf_latency_w64
+                   perf_latency_w64, perf_latency_4b_r45,
+                   perf_latency_4b_r67, perf_latency_crc_r67,
+                   perf_latency_crc_w64, perf_latency_worst,
+                   perf_latency_noreenc, perf_latency_stable,
+                   perf_latency_either
 formal             fifo, skid, rr_arb, core_ctrl, dma_wr,               SymbiYosys and Verilator
                    dma_rd_short, dma_rd_long, jobq, jobq_port, csr
                    and their Verilator replays
@@ -293,6 +297,10 @@ RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency,
                                           perf_latency_r45, perf_latency_r67,
                                           perf_latency_w64
+Latency target with 4-bit LLRs at W = 64  perf_latency_4b_r45, perf_latency_4b_r67
+Latency target with an early stop never   perf_latency_crc_r67, perf_latency_crc_w64,
+met, 12 half-iterations, NOT_CONVERGED    perf_latency_worst, perf_latency_noreenc,
+and CRC_PASS 0 in the record              perf_latency_stable, perf_latency_either
 One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
@@ -3703,3 +3711,16 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
+
+16.28 Latency above the target
+------------------------------
+
+Eight latency points of ``make perf-top`` miss the 11,500-cycle target on
+the present RTL (interface specification section 11). They are the two
+with 4-bit LLRs at W = 64 and early stop off, and the six whose early stop
+is never met, the worst at 11,906 cycles (rate 6/7, 4-bit LLRs, W = 64, CRC
+mode). In the 4-bit points the first extrinsic write comes 527 to 563
+cycles after the last LLR beat, against 194 to 249 cycles in the passing
+points. The CRC and either modes add the CRC hold to every half-iteration
+(section 16.10), and the stable mode adds nothing to early stop off. The
+eight tests are listed in dv/known_failures.txt and stay in the suite.

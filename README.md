@@ -120,6 +120,9 @@ with no wires and an ideal clock.
 | same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` |
 | same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,910, 10,875 and 11,207 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,576 and 11,572 cycles, missed (16.28) | 11,500 cycles | `make perf-top` |
+| same with a CRC early stop never met: rate 6/7 4-bit W = 32, rate 1/3 8-bit W = 64, rate 6/7 4-bit W = 64 with REENC_MODE 1 and 0 | 11,842, 11,541, 11,906 and 11,901 cycles, missed (16.28) | 11,500 cycles | `make perf-top` |
+| same at rate 6/7, 4-bit LLRs, W = 64, with a stable and an either early stop never met | 11,572 and 11,906 cycles, missed (16.28) | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 | | `make test-core` |
 | cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later | | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
@@ -234,3 +237,7 @@ run.
   core becomes idle can go to a busy core and wait there for a whole decode of
   the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
   random traffic met no such race in 1,536 dispatches (16.27).
+- Latency above the target: with 4-bit LLRs at W = 64 or with a CRC early stop
+  that is never met, the latency from the last LLR beat to the record is
+  11,541 to 11,906 cycles against 11,500, and the eight `make perf-top` points
+  that measure it are listed in dv/known_failures.txt (16.28).
