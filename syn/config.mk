@@ -64,11 +64,12 @@ $(foreach block,$(BLOCKS),$(eval $(call alc_block_dir,$(block))/$(block)_WC.lib 
   $(call alc_block_dir,$(block))/$(block)_BC.lib: $(call alc_block_dir,$(block))/$(block).lef ;))
 
 # The blocks are read from their timing models alone, as the slice reads
-# alc_siso, so only the package and alc_top are kept. The models have no
-# parameters, so the NUM_CORES and MAX_COUPLES overrides of alc_top are
-# dropped with a warning. The blocks were built at two cores and 512 couples
-# from their own configs, the values the top gives.
-override export VERILOG_FILES := $(filter %/alc_pkg.sv %/alc_top.sv,$(VERILOG_FILES))
+# alc_siso, so only the package, alc_top and the alc_skid of its port
+# register stage are kept. The models have no parameters, so the NUM_CORES
+# and MAX_COUPLES overrides of alc_top are dropped with a warning. The blocks
+# were built at two cores and 512 couples from their own configs, the values
+# the top gives.
+override export VERILOG_FILES := $(filter %/alc_pkg.sv %/alc_top.sv %/alc_skid.sv,$(VERILOG_FILES))
 export SYNTH_SLANG_ARGS = -Wno-error=undefined-param-override
 
 # The blocks take M6 and below over their own area, so the top straps them
