@@ -37,7 +37,30 @@ cycle given to the far side. alc_shared reads those rules through
 syn/alc_shared/constraint.sdc, which gives the ports that are also ports of
 the top delays of their own. The layout of alc_slice reads them through
 syn/alc_slice/constraint.sdc, which adds a hold repair margin at the clock
-pin of the alc_siso block (section 3).
+pin of the alc_siso block (section 3). The top reads them through
+syn/top/constraint.sdc in every run that times its ports (make synth, make
+timing-layout and the layout), which adds a driver and a load at the ports
+of the top. They are listed below.
+
+.. list-table:: Port drive and load of the top
+   :header-rows: 1
+
+   * - ports
+     - budget
+     - drive or load
+   * - every input but clk_i
+     - 750 ps
+     - driven by BUFx4_ASAP7_75t_R (pin Y) at WC and BC
+   * - every output
+     - 750 ps
+     - 10 fF, about a receiving buffer and 50 um of wire at the flow's
+       0.17 fF/um
+
+On the netlist of make pnr-synth after repair_design (make timing-layout),
+the drive and load take the worst port setup slack at WC from +849.5 to
++841.2 ps at the inputs and from +868.6 to +836.2 ps at the outputs. The
+worst port hold slack at BC rises from +39.1 to +44.5 ps at the inputs and
+from +18.5 to +31.4 ps at the outputs.
 
 2. Layout levels
 ================

@@ -2642,10 +2642,12 @@ targets, it stopped at a_w_last_match in its tenth cycle out of reset.
 
 make timing-slice and make timing-layout time the netlists of make
 pnr-synth-slice (one alc_slice at 512 couples) and make pnr-synth (the flat
-two-core layout build) in OpenSTA through openroad, with syn/constraint.sdc
-and no wire parasitics. Each netlist is timed as synthesized and again after
-repair_design has buffered and resized it, which is the netlist that
-placement starts from. Setup is checked at the slow corner with the
+two-core layout build) in OpenSTA through openroad, with the SDC_FILE of
+their config and no wire parasitics. The slice reads syn/constraint.sdc, and
+the top, here and in make synth, reads syn/top/constraint.sdc, which adds
+the drive and load of its ports (doc/implementation.rst section 1). Each
+netlist is timed as synthesized and again after repair_design has buffered
+and resized it, which is the netlist that placement starts from. Setup is checked at the slow corner with the
 WC_LIB_FILES of the config, and hold at the fast corner with its
 BC_LIB_FILES and at the slow corner. The clock is ideal, because
 ALC_PORT_LATENCY_IN and ALC_PORT_LATENCY_OUT are set only by the layout

@@ -15,6 +15,14 @@ export VERILOG_FILES      := $(call alc_sources,alc_layout.f)
 export VERILOG_TOP_PARAMS  = NUM_CORES 2 MAX_COUPLES 512
 
 # ----------------------------------------------------------------------------
+# Constraints
+# ----------------------------------------------------------------------------
+
+# The top SDC adds the drive and load of the top ports to the common rules.
+export SDC_FILE       = $(ALC_HOME)/syn/top/constraint.sdc
+export ALC_COMMON_SDC = $(ALC_HOME)/syn/constraint.sdc
+
+# ----------------------------------------------------------------------------
 # Hardened blocks
 # ----------------------------------------------------------------------------
 

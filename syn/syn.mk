@@ -52,9 +52,9 @@ syn_var = $$($(SYN_FLOW) -s DESIGN_CONFIG=$(1) $(3) print-$(2) | sed 's/^[A-Z_]*
 
 # The netlist is timed as synthesized and again after repair_design has
 # buffered and resized it, which is the netlist placement starts from.
-# Setup is timed at WC, and hold at BC and WC.
-# $(1) top, $(2) netlists, $(3) config for the libraries, $(4) report,
-# $(5) extra variables of the config
+# Setup is timed at WC, and hold at BC and WC, under the SDC of the config.
+# $(1) top, $(2) netlists, $(3) config for the libraries and the SDC,
+# $(4) report, $(5) extra variables of the config
 SYN_TIMING_SECTIONS := "summary as synthesized" "summary after repair_design" \
                        "worst slack per path group after repair_design" \
                        "worst paths after repair_design" \
@@ -66,7 +66,9 @@ SYN_TIMING_FIGURES  := worst_setup_slack_ps worst_hold_slack_bc_ps worst_hold_sl
 
 define syn_timing
 	@echo "timing: $(1), setup at WC and hold at BC and WC, as synthesized and after repair_design"
-	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_SDC=$(CURDIR)/syn/constraint.sdc STA_REPORT=$(4) \
+	@STA_TOP=$(1) STA_NETLISTS="$(2)" STA_REPORT=$(4) \
+	  STA_SDC="$(call syn_var,$(3),SDC_FILE,$(5))" \
+	  ALC_COMMON_SDC="$(call syn_var,$(3),ALC_COMMON_SDC,$(5))" \
 	  STA_LIBS="$(call syn_var,$(3),WC_LIB_FILES,$(5))" \
 	  STA_BC_LIBS="$(call syn_var,$(3),BC_LIB_FILES,$(5))" \
 	  STA_LEFS="$(call syn_var,$(3),TECH_LEF,$(5)) $(call syn_var,$(3),SC_LEF,$(5)) $(call syn_var,$(3),ADDITIONAL_LEFS,$(5))" \

@@ -9,6 +9,8 @@ export DESIGN_NICKNAME = alc_full
 
 export VERILOG_FILES      := $(call alc_sources,alc_full.f) $(ALC_MACRO_WRAPPERS)
 export VERILOG_TOP_PARAMS  = NUM_CORES 16 MAX_COUPLES 2048
+export SDC_FILE            = $(ALC_HOME)/syn/top/constraint.sdc
+export ALC_COMMON_SDC      = $(ALC_HOME)/syn/constraint.sdc
 
 # The sixteen slices are equal, so alc_slice is synthesized once from
 # alc_slice/config.mk and read here as a black box.
