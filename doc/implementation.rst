@@ -154,24 +154,95 @@ of each level are listed below.
        and its earliest (144.2 ps at BC)
    * - top
      - all
-     - 400
-     - 150
-     - the alc_shared registers behind the ports (363.7 and 144.2 ps) with
-       about 40 ps of top tree added at WC
+     - 1,000
+     - 420
+     - the top tree at the alc_skid and irq_o flops of the top, read in
+       OpenSTA after CTS: 995.3 ps at the latest (WC) and 423.4 ps at the
+       earliest (BC)
 
 The block figures come from saved timing models of the block on the far
-side. The top balances its tree at the clock pins of the blocks, so the
-difference between the pin arrivals of two blocks is taken as zero. The last
-top layout measured 293.6 ps at WC from the clock port to the pin of
-alc_shared, and did not keep the arrival at the slice pins. The top figures
-are estimates of the top tree in front of the alc_shared registers.
+side. They take the pin arrivals of two blocks as equal, because the top
+treats the clock pin of a block like a flop when it builds its tree.
+
+The top figures were read from the top flow on the saved blocks, run with
+the flow's synth, floorplan, place and cts targets on syn/config.mk and four
+threads, then timed in OpenSTA with the clock propagated and placement
+parasitics. That run still had the earlier latencies of 400 and 150 ps. It
+took 13.5 minutes. The clock latencies it gives are listed below.
+
+.. list-table:: Top clock tree after CTS (ps)
+   :header-rows: 1
+
+   * - sinks
+     - WC earliest
+     - WC latest
+     - BC earliest
+     - BC latest
+   * - 1,086 alc_skid flops and 3 other flops of the top
+     - 593.8
+     - 995.3
+     - 423.4
+     - 737.1
+   * - u_axi_r alc_skid flops alone
+     - 828.8
+     - 995.3
+     - 613.7
+     - 737.1
+   * - alc_shared clock pin
+     - 634.3
+     - 660.9
+     - 486.1
+     - 508.2
+   * - alc_slice clock pins
+     - 765.5
+     - 807.2
+     - 568.6
+     - 638.2
+
+The u_axi_r stage sits behind a long branch of the tree, so the spread of
+the port registers is about 400 ps, and the slice pins arrive up to 146 ps
+after the alc_shared pin at WC. The hold repair of that run inserted 4,181
+buffers, 3,365 of them on paths from the input ports, which were timed from
+the earlier 400 ps.
+
+The same database timed with the present latencies meets setup at the
+outputs (+317.8 ps at WC, against +47.8 ps before) and hold at every port
+at both corners. Its worst input setup at WC is -175.7 ps, from
+m_axi_arready_i through the enable fanout of u_axi_ar. Ten of the hold
+buffers above sit on that path and take 355.6 ps of it. With 1,000 ps the
+inputs hold by at least 600.0 ps with those buffers in place, so a flow
+timed from 1,000 ps from the start has no hold to repair there.
 
 Inputs count from the WC latency of the far registers and outputs from the
 BC one, so the port hold budgets of every block level are optimistic by the
 WC-to-BC spread of the far tree (for the latest alc_shared register, 381.5
-ps at WC and 233.9 ps at BC in its saved models). The hold of every path between the blocks is closed by the timing
-run of the parent level instead, which times those paths from the saved
-models of both blocks and its own tree, at WC and at BC.
+ps at WC and 233.9 ps at BC in its saved models). The hold of every path
+between the blocks is closed by the timing run of the parent level instead,
+which times those paths from the saved models of both blocks and its own
+tree, at WC and at BC. The top has no parent level to close them, and the
+spread of its own tree is large, so the hold budgets of its ports are
+optimistic by up to 577 ps (the 1,000 ps of IN against the earliest BC
+register at 423.4 ps, and the 420 ps of OUT against the latest WC register
+at 995.3 ps).
+
+The ports of alc_shared that lead to the top ports (AXI4, AXI4-Lite and
+irq_o) are timed against a far register 380 ps after the block's clock pin
+(ALC_TOP_PORT_LATENCY_IN in syn/alc_shared/config.mk). The far registers are
+the 229 flops of the top that launch into alc_shared (its alc_skid flops
+and the two AXI4-Lite busy flops). The tree after CTS clocks them between
+75.9 ps before and 199.7 ps after the alc_shared pin at BC (432.3 to 707.9
+ps against 508.2 ps), so the input hold budget of those alc_shared ports is
+optimistic by 180 to 456 ps. The block is saved and keeps these
+constraints. These paths are closed by the top instead. Its timing graph
+holds the alc_skid flops and the hold checks of the alc_shared BC and WC
+models, and the repair_timing of the flow after CTS and after global route
+repairs hold at every endpoint of both corners. In the run above, the worst
+BC hold into alc_shared was +0.15 ps (s_axil_wvalid_i, whose BC model asks
+142.7 ps of hold), after two hold buffers were added on that path, and the
+worst WC hold was +55.9 ps. syn/signoff.tcl reports the worst hold path of
+each corner over every path group, and so includes them. The top repairs
+hold to zero, so these paths meet on estimated wires with little margin
+before route.
 
 The alc_shared block also repairs hold to 20 ps above zero
 (HOLD_SLACK_MARGIN in syn/alc_shared/config.mk). Its first layout, repaired
@@ -196,10 +267,11 @@ limit of a level (doc/verification.rst section 16.1).
 ========================
 
 The registers of the top are its port register stage, so its tree reaches
-those and the clock pins of the three blocks, and it is balanced at the
-block pins. The port delays of both
+those and the clock pins of the three blocks. The port delays of both
 blocks assume that the registers on the two sides of a port see the same
-pin arrival and sit at similar latencies inside their blocks.
+pin arrival and sit at similar latencies inside their blocks. The tree
+built through CTS on the saved blocks does not yet meet that, as section 3
+gives.
 
 alc_shared was made a block for this reason. A tree built over the two
 slices with the shared units as loose cells of the top came out with about

@@ -3394,20 +3394,30 @@ endpoints before the layout flow buffers them, as in the two-core build
 16.3 Block port latencies estimated
 -----------------------------------
 
-The port delays of the top count from 400 ps and 150 ps, from the
-alc_shared models with an estimate of the top tree in front of them, 40 ps
-at WC. The last top layout measured 293.6 ps at WC from its clock port to
-the clock pin of alc_shared, and its output ports missed setup by up to
-635.2 ps (16.1). The top now registers every port, and its next layout must
-take the port latencies from its own tree at those registers. The block
-levels take theirs from the saved models of the block on the far side, with
-the difference between the two block pin arrivals taken as zero, because
-the arrival at the slice pins of the last top layout was not kept
-(doc/implementation.rst section 3). Inputs count from the WC latency and
-outputs from the BC one, so the port hold budgets of the block levels are
-optimistic by the WC-to-BC spread of the far tree. The hold of every path
-between the blocks is closed by the timing run of the parent level, from
-the saved models of both blocks at WC and BC.
+The port delays of the top count from 1,000 ps and 420 ps, the latest WC
+and earliest BC clock latency of its port register stage in the top flow
+taken through CTS on the saved blocks (doc/implementation.rst section 3).
+That tree is not yet balanced: the port registers span 593.8 to 995.3 ps at
+WC, with the u_axi_r stage behind a long branch, and the slice clock pins
+arrive up to 146 ps after the alc_shared pin. The next layout of the top
+builds its tree again, so these latencies hold only as far as that tree
+matches. The top has no parent level, so the hold budgets of its ports are
+optimistic by up to 577 ps, the spread of its own tree, and nothing in the
+flow closes them.
+
+The block levels take their latencies from the saved models of the block
+on the far side, with the pin arrivals of the two blocks taken as equal.
+Inputs count from the WC latency and outputs from the BC one, so the port
+hold budgets of the block levels are optimistic by the WC-to-BC spread of
+the far tree. The top-facing ports of alc_shared assume a far register 380
+ps after the block's clock pin, while the top flops that launch into them
+sit 75.9 ps before to 199.7 ps after that pin at BC, so their input hold
+budget is optimistic by 180 to 456 ps. The saved alc_shared block keeps
+those constraints. The hold of every path between the blocks, and between
+the port register stage and alc_shared, is closed by the timing run of the
+top, which holds both sides and repairs hold at WC and BC. After CTS the
+worst hold into alc_shared was +0.15 ps at BC, repaired to zero on
+estimated wires, so the routed top may still miss there by a few ps.
 
 16.4 Cells of the port registers
 --------------------------------

@@ -89,7 +89,7 @@ export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 # macro placer on a die sized from utilization, the blocks sat against each
 # other and the die edges with their pin edges facing them, and global
 # route overflowed at those pins. The top's own ports all go on the north
-# edge, next to alc_shared, which holds every register behind them.
+# edge, next to alc_shared and the port register stage.
 export CORE_UTILIZATION    =
 export DIE_AREA            = 0 0 655 549
 export CORE_AREA           = 2.052 2.160 652.95 546.75
@@ -108,22 +108,22 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
 export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 
-# The tree of the top reaches only the clock pins of the blocks and is
-# balanced at those pins, because the port delays of each block assume that
-# the port registers on both sides see the same pin arrival. By default
-# OpenROAD would instead bring each pin early by the tree delay inside the
-# block that its timing model gives, which spans all its registers.
+# The tree of the top reaches the clock pins of the blocks and the flops of
+# the port register stage, and treats a block pin like a flop, because the
+# port delays of each block assume that the port registers on both sides see
+# the same pin arrival. By default OpenROAD would instead bring each pin
+# early by the tree delay inside the block that its timing model gives,
+# which spans all its registers.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 
 # Clock tree latency of the level (ps) for its port delays in
 # constraint.sdc: the latest (WC) and earliest (BC) latency of the registers
-# behind the ports, which are those of alc_shared, at the top tree latency
-# of its clock pin plus its own. The saved timing models of alc_shared give
-# its own part, 363.7 ps at the latest (WC) and 144.2 ps at the earliest
-# (BC). IN adds about 40 ps of top tree to the WC figure and OUT takes the
-# BC figure, rounded up. The layout of the top measured 293.6 ps (WC) from
-# the clock port to the clock pin of alc_shared, so IN is short by about
-# 250 ps.
-export ALC_PORT_LATENCY_IN  = 400
-export ALC_PORT_LATENCY_OUT = 150
+# behind the ports, which are the alc_skid stages and the irq_o flop of the
+# top itself. The flow's cts target on this config and the saved blocks,
+# read in OpenSTA after CTS, put those registers between 593.8 and 995.3 ps
+# at WC and between 423.4 and 737.1 ps at BC. IN is the WC figure rounded
+# up and OUT the BC figure rounded down. That run still timed the ports
+# from the earlier 400 and 150 ps.
+export ALC_PORT_LATENCY_IN  = 1000
+export ALC_PORT_LATENCY_OUT = 420
 endif

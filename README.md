@@ -177,10 +177,13 @@ run.
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
 - Block port latencies estimated: the block levels take their far-side
-  latencies from the saved models of the other block, with the pin arrivals
-  of the two blocks taken as equal, their port hold budgets are optimistic by
-  the WC-to-BC spread, and the top's port delays add an estimate of its own
-  tree (16.3).
+  latencies from the saved models of the other block with the pin arrivals
+  taken as equal, so their port hold budgets are optimistic by the WC-to-BC
+  spread, by 180 to 456 ps at the top-facing inputs of alc_shared, which the
+  top's own hold repair closes. The top's latencies (1,000 and 420 ps) were
+  read after CTS from a tree whose port registers span 400 ps at WC, and its
+  port hold budgets are optimistic by up to 577 ps with no level above to
+  close them (16.3).
 - Cells of the port registers: the registered block ports add about 885 cells
   per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores
   (16.4).
