@@ -38,9 +38,9 @@ syn/alc_shared/constraint.sdc, which gives the ports that are also ports of
 the top delays of their own. The layout of alc_slice reads them through
 syn/alc_slice/constraint.sdc, which adds a hold repair margin at the clock
 pin of the alc_siso block (section 3). The top reads them through
-syn/top/constraint.sdc in every run that times its ports (make synth, make
-timing-layout and the layout), which adds a driver and a load at the ports
-of the top. They are listed below.
+syn/top/constraint.sdc, which adds a driver and a load at its ports, in
+every run that times them (make synth, make timing-layout and the layout).
+They are listed below.
 
 .. list-table:: Port drive and load of the top
    :header-rows: 1
