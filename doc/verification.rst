@@ -3387,7 +3387,11 @@ The 16-core netlist meets 1,876 ps with +174.5 ps after repair_design (`make
 synth`, with the port register stage of the top), but without wires or a clock tree, because only the two-core build
 is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
 endpoints before the layout flow buffers them, as in the two-core build
-(section 16.14).
+(section 16.14). The reset release and recovery paths are not timed either.
+syn/report_timing.tcl turns off the recovery and removal checks and
+false-paths every path that starts at a flop of alc_rst_sync
+(u_shared/u_rst_sync), which includes the bus handshake gates of alc_shared,
+and leaves them to the layout flow, where the reset tree is built.
 
 16.3 Block port latencies estimated
 -----------------------------------
