@@ -13,6 +13,7 @@ mutants:
 mutants-draw:
 	bash dv/mutants/draw.sh $(if $(MUTANTS_FILE),-f $(MUTANTS_FILE)) $(MUTANTS_ADD)
 
-# rows 17, 60 and 64, eqy and sby on copies under build/mutants/equiv
+# rows 17, 59, 60 and 64, or MUTANTS_EQUIV_ROWS, eqy and sby on copies under
+# build/mutants/equiv
 mutants-equiv:
-	bash dv/mutants/equiv/run.sh
+	bash dv/mutants/equiv/run.sh $(MUTANTS_EQUIV_ROWS)
