@@ -79,11 +79,9 @@ fi
 
 if wanted 59; then
   # The mutated line is the only driver of m_axi_wvalid_o, and alc_shared
-  # reads the port nowhere else, so the two copies differ only where the
-  # original valid differs from axi_wvalid. SBY proves on the original that
-  # the two are equal in every state, at the 16-core parameters. async2sync
-  # makes every asynchronous reset act on its level, as a flop does, whereas
-  # a simulator applies it only at a reset edge or clock edge.
+  # reads the port nowhere else, so SBY only has to prove on the original
+  # that the port equals axi_wvalid. async2sync makes every asynchronous
+  # reset act on its level, as a flop does, not only at an edge.
   row=$out/row59
   rm -rf "$row"
   mkdir -p "$row/gold" "$row/gate"
