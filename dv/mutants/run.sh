@@ -18,9 +18,10 @@ timeout_s=${MUTANT_TIMEOUT:-1200}
 # Options
 # ----------------------------------------------------------------------------
 
-# Without ids, the enabled and waived rows run. The option -a adds the rows
-# not run yet, and ids pick rows whatever their status. A replaced row runs
-# only when its id is given.
+# Without ids, the enabled rows run. The option -a adds the rows not run
+# yet, and ids pick rows whatever their status. A waived or replaced row runs
+# only when its id is given, because it is proved equivalent by make
+# mutants-equiv and no result of a test run would count for it.
 cores=$(nproc)
 while getopts "aj:" opt; do
   case $opt in
@@ -55,13 +56,15 @@ for id in "$@"; do
 done
 
 rows=()
+skipped=()
 while IFS= read -r row; do
   IFS=$'\t' read -r id _ _ _ _ _ status _ <<< "$row"
   if (($# > 0)); then
     [[ -n ${wanted[$id]:-} ]] || continue
-  elif [[ $status == replaced ]]; then
+  elif [[ $status == replaced || $status == waived* ]]; then
+    skipped+=("$id")
     continue
-  elif [[ $status != enabled && $status != waived* && $every -eq 0 ]]; then
+  elif [[ $status != enabled && $every -eq 0 ]]; then
     continue
   fi
   rows+=("$row")
@@ -244,13 +247,22 @@ failed=$(awk -F'\t' '
   $5 == "enabled" && $2 != "killed" { print $1 }
   $5 ~ /^waived/ && $2 != "killed" && $2 != "survived" { print $1 }' "$results" | tr '\n' ' ')
 
+# A waived or replaced row run by its id is listed apart and never counted.
 for kind in killed survived timeout "no build" "line gone"; do
-  printf '%s %d, ' "$kind" "$(awk -F'\t' -v k="$kind" '$2 == k' "$results" | wc -l)"
+  printf '%s %d, ' "$kind" "$(awk -F'\t' -v k="$kind" '$2 == k && $5 != "replaced" && $5 !~ /^waived/' \
+    "$results" | wc -l)"
 done
 echo "results in $results"
+apart=$(awk -F'\t' '$5 == "replaced" || $5 ~ /^waived/ { printf "%s %s, ", $1, $2 }' "$results")
+if [[ -n $apart ]]; then
+  echo "waived or replaced, not counted: ${apart%, }"
+fi
+if ((${#skipped[@]} > 0)); then
+  echo "not run, waived or replaced: ${skipped[*]}"
+fi
 
 if [[ -n $failed ]]; then
   echo "FAIL mutants: enabled rows not killed: $failed"
   exit 1
 fi
-echo "PASS mutants: every enabled row killed or waived"
+echo "PASS mutants: every enabled row killed"
