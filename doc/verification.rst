@@ -1282,8 +1282,9 @@ otherwise idle 8-core machine, passed in 1,022 s and 96.1 CPU-minutes (user
 and system time, /usr/bin/time), within the aims of 1,800 s and 200
 CPU-minutes. Its targets took 20 s for lint, 247 s for test, 35 s for elab,
 210 s for formal, 92 s for coverage and 419 s for mutants, with 66 of the 68
-mutant rows killed and rows 17 and 60 waived. Earlier runs beside layout
-and proof runs took 2,219 s to 3,052 s. A 2-core machine is estimated, not
+mutant rows killed and rows 17 and 60 waived. Row 59, one of the 66, is
+now waived (section 8.2), and make mutants no longer runs waived rows.
+Earlier runs beside layout and proof runs took 2,219 s to 3,052 s. A 2-core machine is estimated, not
 measured, to need about half the CPU time in wall time, near 50 minutes.
 
 The run was shortened in the ways below. None of them drops a check.
@@ -1594,10 +1595,10 @@ under the folder named by BUILD when it is set. The product RTL is never
 changed. An enabled row must be killed, which means
 that its target fails for a reason other than a build error or a wall-clock
 time-out. The cycle watchdog of a testbench counts as a kill. A waived row
-is run and reported as well, but does not fail make mutants. A row with the
-status replaced is equivalent and has a later row of the same file in its
-place. It stays in the table, make mutants skips it, and it counts neither
-as killed nor as waived.
+is equivalent to the RTL, so no test can kill it. make mutants-equiv proves
+it equivalent instead, and make mutants does not run it. dv/mutants/run.sh
+runs a waived row only when it is given its id, and such a result is never
+counted as a kill.
 
 8.1 Drawing rows
 ----------------
@@ -1640,8 +1641,7 @@ is already in the table is not drawn again. The table follows these rules:
 
 * Every file with a line of logic holds at least one row, and every such
   file of more than 300 lines holds at least two.
-* The rows are half control and half datapath. Replaced rows are not
-  counted, and a draw from one file leaves them out of its class balance.
+* The rows are half control and half datapath.
 * New rows are committed before they are first run.
 * A row leaves the table only when it no longer builds or its line is gone,
   and later draws only add rows.
@@ -1727,10 +1727,10 @@ alc_slice.sv              599       29         8     2         2  test-top
 alc_top.sv                244        0         0     0         0  test-top
 ======================  =====  =======  ========  ====  ========  ================
 
-Leaving out the replaced row 64, the 68 rows are 35 control and 33
-datapath rows, and every file holds the rows that the rules require. Row
-79 was chosen rather than drawn (see the end of this section), so the
-control rows are two ahead of the datapath rows.
+The 69 rows are 35 control and 34 datapath rows, and every file holds the
+rows that the rules require. Row 79 was chosen rather than drawn (see the
+end of this section), so the control rows are one ahead of the datapath
+rows.
 
 One target exists for mutant rows alone. test-mutkill builds the slice
 testbenches of test-slice and stops each run at its first error. The rows
@@ -1745,11 +1745,12 @@ text unchanged.
 ---------------
 
 At most two rows may be waived, and each must be proved equivalent. Rows
-17 and 60 are waived. Row 64 was proved equivalent as well, but a third
-waived row is over the limit, so it is kept with the status replaced and
-row 77, drawn from the same file, takes its place (section 8.3). make
-mutants-equiv proves the three rows on copies under build/mutants/equiv and
-fails unless every proof passes.
+17, 59, 60 and 64 are waived, because each is proved equivalent, so four
+rows are waived against the limit of two (section 16.28). Row 77 was drawn
+from the file of row 64 when row 64 was found equivalent (section 8.3).
+make mutants-equiv proves the four rows on copies under
+build/mutants/equiv and fails unless every proof passes.
+MUTANTS_EQUIV_ROWS picks some of them.
 
 Row 17 sets quot_q to all ones instead of zero when alc_derm_ctrl takes a
 job. It is waived because it is equivalent, and make mutants-equiv proves it
@@ -1765,6 +1766,36 @@ written in ST_DIV since the job was taken, so the value loaded in ST_IDLE is
 never read. A cover run shows that ST_MUL is reached with a nonzero
 quotient, so the assertion is not vacuous. The target fails unless eqy
 leaves only that partition open and both SBY tasks pass.
+
+Row 59 drops the synchronized reset rst_n from the gate of m_axi_wvalid_o
+in alc_shared, so the port is driven by axi_wvalid alone. axi_wvalid is the
+valid of the W FIFO of alc_dma_wr, an alc_fifo that is valid while its count
+is nonzero, and that FIFO is reset asynchronously by the same rst_n.
+Whenever rst_n is low the count is zero, so the gate never changes the
+valid. The mutated line is the only driver of m_axi_wvalid_o, and alc_shared
+reads the port nowhere else.
+
+A simulator applies an asynchronous reset only at a reset or clock edge.
+Up to the first such edge the FIFO count keeps its random initial value
+while rst_n is low, which a flop that follows its reset level cannot show,
+and the top-level runs of section 8.3 counted row 59 as killed there.
+
+make mutants-equiv checks on the copies that the applied row changes
+exactly one line of the RTL and that alc_shared names m_axi_wvalid_o only
+in its port list and in that line. An SBY proof (abc pdr) then reads every
+RTL file, with async2sync applying each asynchronous reset on its level,
+and asserts on the original alc_shared at its 16-core parameters that
+m_axi_wvalid_o equals axi_wvalid in every cycle
+(dv/mutants/equiv/row59_wvalid.sv, bound into alc_shared). It assumes no
+reset and no port rule, so it holds from any state, and abc reduces the
+assertion to logic without flops. A cover run from reset reaches a W beat
+that waits in the cycle in which rst_ni is asserted again. The target fails
+unless both checks of the copies hold and both SBY tasks pass.
+
+As a check of the proof, a copy in which the reset of the W FIFO is tied
+high was run outside the target, and abc pdr found the assertion violated
+in the first frame. The replay of its trace by SBY then stopped with an
+error (a broken pipe), so the run ended in ERROR rather than FAIL.
 
 Row 60 sets par_o of alc_acs to all ones instead of zero in the branch
 built without SHARE_TERMS. alc_siso connects par_o only on its backward
@@ -1824,12 +1855,15 @@ extract_i && pass_first_i was run against the original in a bounded run of
 8 cycles outside the target, and it failed the read-data invariant at
 cycle 4.
 
-make mutants-equiv was run on the present RTL (last changed by the
-completion-ring refusal) with its two eqy jobs, beside two layout runs
-(load average 7 to 12). It passed in 847 s of wall time and 20.1
-CPU-minutes, and no process took more than 1.0 GB (/usr/bin/time). The
-rows ran one after the other, and the two SBY tasks of a row ran side by
-side. The proofs and their wall times are given in the table below.
+make mutants-equiv was run on the present RTL with its two eqy jobs, on a
+loaded machine (load average about 8). It passed in 876 s of wall time and
+25.7 CPU-minutes. The largest process took 8.2 GB (/usr/bin/time), against
+1.0 GB when the target held only the other three rows, so it is the Yosys
+model of alc_shared for row 59. The rows ran one
+after the other, and the two SBY tasks of a row ran side by side. Most of
+the time of row 59 goes into building that model, and abc pdr then
+proves the assertion in about 2 s. The proofs and their wall times are
+given in the table below.
 
 .. list-table:: make mutants-equiv on the present RTL
    :header-rows: 1
@@ -1842,25 +1876,31 @@ side. The proofs and their wall times are given in the table below.
      - row time
    * - 17
      - 2,299 of 2,300, u_ctrl.values_step open
-     - 196 s
-     - reached at step 15, 4 s
-     - pass (abc pdr), 5 s
-     - 203 s
+     - 113 s
+     - reached at step 15, 1 s
+     - pass (abc pdr), 1 s
+     - 116 s
+   * - 59
+     - none
+     - none
+     - reached at step 9, 292 s
+     - pass (abc pdr), 307 s
+     - 307 s
    * - 60
      - 5,169 of 5,169
-     - 401 s
+     - 269 s
      - none
      - none
-     - 401 s
+     - 270 s
    * - 64
      - 366 of 372, the six lane sums open
-     - 110 s
-     - reached at step 4, 15 s
-     - pass (k-induction, smtbmc boolector), 130 s
-     - 241 s
+     - 80 s
+     - reached at step 4, 12 s
+     - pass (k-induction, smtbmc boolector), 100 s
+     - 181 s
 
-The proof of row 64 is kept in the target as the reason for its
-replacement. The table holds two waived rows, which meets the limit.
+The table holds four waived rows, which misses the limit of two
+(section 16.28).
 
 8.3 Results
 -----------
@@ -1964,12 +2004,12 @@ Row   Line                         Test              Status    Result    Time (s
 56    alc_rr_arb.sv:32             test-dma          enabled   killed         110
 57    alc_rst_sync.sv:22           test-top          enabled   killed         295
 58    alc_shared.sv:165            test-top          enabled   killed         371
-59    alc_shared.sv:160            test-top          enabled   killed        1023
+59    alc_shared.sv:160            test-top          waived    killed        1023
 60    alc_acs.sv:193               test-siso         waived    survived        13
 61    alc_siso.sv:180              test-siso         enabled   killed          46
 62    alc_siso_acq.sv:44           test-siso         enabled   killed          49
 63    alc_siso_bound.sv:119        test-siso         enabled   killed          32
-64    alc_derm_sum.sv:86           test-slice        replaced  survived        21
+64    alc_derm_sum.sv:86           test-slice        waived    survived        21
 65    alc_derm_depuncture.sv:158   test-slice        enabled   killed          22
 66    alc_core.sv:306              test-core         enabled   killed          46
 67    alc_core_crc.sv:257          test-core         enabled   killed          45
@@ -2027,8 +2067,8 @@ Row 64 enables the accumulator read of alc_derm_sum in every cycle of a
 later replica pass. The extra reads come in cycles whose read data is never
 used, so it survives test-slice.
 
-Row 77 replaces row 64. It was drawn with the command below, after row 64
-had been given the status replaced, so the draw took a datapath line. The
+Row 77 was drawn in place of row 64 with the command below, while row 64
+was left out of the class balance, so the draw took a datapath line. The
 first line drawn gave a row that builds and is killed, so no second draw
 was needed. It was committed before its first run.
 
@@ -2067,11 +2107,11 @@ test at a time up to the first failure, and all three were killed
 
    make mutants-draw MUTANTS_FILE=rtl/alc_skid.sv MUTANTS_ADD=1
 
-Row 59 drops the reset gate of m_axi_wvalid_o. It is killed by the check
-of the top testbench that no bus valid or ready is high in or just after
-reset. The check fired at cycle 0 in 16 of the 41 tests of the list when
-it was measured, while the units still held their random initial state, so
-the kill rests on the seeds of those tests.
+Row 59 drops the reset gate of m_axi_wvalid_o. The row is equivalent
+(section 8.2), so every failure that these runs counted as a kill of it
+came before the first reset edge of a test. Where it was measured, the
+failing check fired at cycle 0. The row is now waived, and its results are
+kept in the tables as they were measured.
 
 Row 79 was chosen rather than drawn, because draw.sh applies no operator to a
 single | and so never offers the line. It drops disp_sent_q from the hold-off
@@ -2088,15 +2128,7 @@ failing from the next cycle on. a_shared_disp_pending and
 a_shared_disp_back_to_back do not fire, because the slice's ready had been
 seen low between the two sends. Once the dispatch ports had moved out of
 alc_shared, rows 58 and 59 were run again with bash dv/mutants/run.sh -j 1 58
-59, and both were killed in smoke (145 s and 393 s).
-
-With the port register stage of the top, row 59 survived make mutants in a
-fresh clone. The W buffer of the stage sits in reset together with
-alc_shared, so the valid that the mutant leaves ungated never reaches the
-pin. tb_shared_mon, bound to alc_shared in the RTL testbench, now checks
-that every valid and ready at its bus ports is low while its synchronized
-reset is low, and bash dv/mutants/run.sh -j 1 59 killed the row again in
-smoke, at the first clock edge.
+59, and smoke failed on both (145 s and 393 s).
 
 9. Job-queue proofs
 ===================
@@ -3080,8 +3112,9 @@ and 10,823, 10,910, 10,875 and 11,207 cycles in perf_latency,
 perf_latency_r45, perf_latency_r67 and perf_latency_w64. make
 test-top-full passed full on the same RTL.
 make coverage hit every cover point (24 of 24, 75 of 75 bins), with 99.3%
-of lines and 98.7% of branches, and the six mutant rows that top-level
-tests kill (52, 57, 58, 59, 74 and 75) were killed again.
+of lines and 98.7% of branches, and the six mutant rows that name test-top
+(52, 57, 58, 59, 74 and 75) were killed again, row 59 before any reset edge
+(section 8.3).
 
 tb_ctrl seeds its processes with the same package (dv/tb/tb_stream_pkg.sv).
 Its memory model and core stubs draw in always blocks, which cannot be
@@ -3612,14 +3645,11 @@ Each descriptor that reaches the profile reads now takes about 24 cycles
 more, because the mask patterns are read twice and the stream lengths are
 formed step by step for the end check.
 
-16.21 Mutant kills that rest on seeds
--------------------------------------
+16.21 Mutant row killed only by its unit test
+---------------------------------------------
 
-Row 59 is killed by the check that no bus valid is high in or just after
-reset, which fired at cycle 0 in 16 of the 41 top-level tests of the list
-when it was measured, on their seeds. Row 53 shows that no top-level test
-reaches the a-priori clip at -217 with an unsaturated result, which only
-test-siso checks.
+Row 53 shows that no top-level test reaches the a-priori clip at -217 with
+an unsaturated result, which only test-siso checks.
 
 16.22 Abort windows seen through assertions
 -------------------------------------------
@@ -3707,3 +3737,11 @@ sweep of the same test shows the window. A job that reaches the slices in
 the cycle a core becomes idle, or one cycle later, goes to the busy core,
 and with the seed of the list one such job waited 16,985 cycles behind a
 decode of 17,837 cycles at N = 1,024.
+
+16.28 Waived mutant rows over the limit
+---------------------------------------
+
+At most two mutant rows may be waived, and four are (rows 17, 59, 60 and
+64), so the limit is missed. Each of them is proved equivalent by make
+mutants-equiv (section 8.2), so no test can kill it, and a row leaves the
+table only when it no longer builds or its line is gone.

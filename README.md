@@ -81,7 +81,7 @@ The make targets are listed below.
 | `make coverage` | line and branch coverage of the unit and top-level tests, and the test plan's cover groups |
 | `make mutants` | the enabled rows of `dv/mutants/mutants.tsv`, deliberate one-line faults applied to copies |
 | `make test-top-full`, `make perf-top` | the 16-core top-level test, and throughput and latency at the 16-core build (both part of `make test`). `TB_PLUSARGS=+READ_HOLD` adds a count of the read clients that hold data back |
-| `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI |
+| `make mutants-equiv` | the equivalence proofs of the waived mutant rows (eqy and sby), outside CI. `MUTANTS_EQUIV_ROWS` picks rows |
 | `make formal-deep` | the longer alc_jobq and alc_dma proofs, outside CI |
 | `make accuracy`, `make accuracy-probe` | the accuracy study and its early probe through the C model, outside CI |
 | `make regress` | seed sweep of the randomized top-level and unit tests, 100 seeds each, `REGRESS_JOBS` runs at once, outside CI |
@@ -153,7 +153,7 @@ with no wires and an ideal clock.
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
-| mutants killed | whole table on the present RTL: 66 of 68 killed, rows 17 and 60 waived, row 64 replaced by row 77. Rows 17, 60 and 64 proved equivalent on the present RTL in 847 s beside two layout runs (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.28). Rows 17, 59, 60 and 64 proved equivalent on the present RTL in 876 s (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
@@ -219,8 +219,8 @@ run.
   expiry in one cycle is not checked at its exact offset (16.19).
 - Validation time: each descriptor that reaches the profile reads takes about
   24 cycles more than planned (16.20).
-- Mutant kills that rest on seeds: rows 59 and 53 are killed only through
-  particular seeds or the unit test (16.21).
+- Mutant row killed only by its unit test: no top-level test reaches the
+  a-priori clip that row 53 breaks (16.21).
 - Abort windows seen through assertions: one abort fix of alc_core_ctrl is
   caught only by assertions, not by the scoreboard (16.22).
 - alc_siso steps during a flush: alc_siso relies on alc_core_ctrl not to start
@@ -234,3 +234,6 @@ run.
   core becomes idle can go to a busy core and wait there for a whole decode of
   the job ahead, 67,456 cycles (126.6 µs) at N = 2,048 and 16 iterations, and
   random traffic met no such race in 1,536 dispatches (16.27).
+- Waived mutant rows over the limit: four rows (17, 59, 60 and 64) are
+  waived against the limit of two, because each is proved equivalent, so no
+  test can kill it (16.28).
