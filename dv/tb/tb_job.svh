@@ -31,6 +31,7 @@ class tb_job;
   longint unsigned llr_offset;
   int              inject;
   bit              may_abort;
+  bit              may_timeout;
   bit              may_disable;
 
   // stimulus
@@ -81,6 +82,7 @@ class tb_job;
     llr_offset      = 0;
     inject          = ALC_ST_OK;
     may_abort       = 1'b0;
+    may_timeout     = 1'b0;
     may_disable     = 1'b0;
     core            = -1;
     start_cycle     = -1;
@@ -250,6 +252,13 @@ class tb_job;
 
     make_stimulus();
     stream_bytes = alc_dpi_stream_bytes(h);
+    decode();
+  endfunction
+
+  // Decodes the received values held in the model and takes the record and
+  // output lengths. A test that changes the values, the profile or the
+  // descriptor in the model calls it again.
+  function void decode();
     alc_dpi_derm(h);
     exp_status      = alc_dpi_decode(h);
     exp_rec[1][7:0] = 8'(exp_status);
@@ -257,6 +266,7 @@ class tb_job;
       tb_error($sformatf("model status %0d and result status %0d differ", exp_status,
                          alc_dpi_result(h, "status")));
     end
+    exp_rec[2]        = '0;
     exp_rec[2][5:0]   = 6'(alc_dpi_result(h, "half_iters"));
     exp_rec[2][8]     = 1'(alc_dpi_result(h, "crc_pass"));
     exp_rec[2][9]     = 1'(alc_dpi_result(h, "enc_end_err"));

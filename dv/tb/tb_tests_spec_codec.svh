@@ -215,16 +215,7 @@ class tb_tests_spec_codec extends tb_tests_spec_race;
         end
       end
     end
-    alc_dpi_derm(job.h);
-    job.exp_status        = alc_dpi_decode(job.h);
-    job.exp_rec[1][7:0]   = 8'(job.exp_status);
-    job.exp_rec[2]        = '0;
-    job.exp_rec[2][5:0]   = 6'(alc_dpi_result(job.h, "half_iters"));
-    job.exp_rec[2][8]     = 1'(alc_dpi_result(job.h, "crc_pass"));
-    job.exp_rec[2][9]     = 1'(alc_dpi_result(job.h, "enc_end_err"));
-    job.exp_rec[2][10]    = 1'(alc_dpi_result(job.h, "crc_checked"));
-    job.exp_rec[2][31:16] = 16'(alc_dpi_result(job.h, "chan_errors"));
-    job.exp_rec[3]        = alc_dpi_result(job.h, "crc_value");
+    job.decode();
     for (int r = 0; r < job.replicas; r++) begin
       for (int i = 0; i < job.stream_bytes; i++) begin
         env.mem.poke(job.llr_addr[r] + i, byte'(alc_dpi_stream_byte(job.h, r, i)));
