@@ -63,6 +63,11 @@ module tb_core_mon
       end
       if (disp_valid_i && disp_ready_i) taken_tag = disp_ctx_i.tag;
 
+      if ((half_state_i[0] == ALC_HALF_DRAINING && half_state_i[1] == ALC_HALF_LOADING) ||
+          (half_state_i[1] == ALC_HALF_DRAINING && half_state_i[0] == ALC_HALF_LOADING)) begin
+        tb_pkg::sb.drain_beside_load(core_id);
+      end
+
       // abort edges, with the state of both halves
       for (int half = 0; half < 2; half++) begin
         if (abort_i[half] && !abort_q[half]) begin

@@ -14,6 +14,7 @@ class tb_scoreboard;
   int          starts;
   int          successor_aborts;
   int          successor_kept;
+  int          drain_load_cycles[int];
   int          mismatch_reports;
   bit          mon_enable;
 
@@ -103,6 +104,13 @@ class tb_scoreboard;
       successor_aborts++;
       if (!other_abort) successor_kept++;
     end
+  endfunction
+
+  // cycles in which one half of a core drains while its other half loads
+  function void drain_beside_load(int core);
+    if (!mon_enable) return;
+    if (!drain_load_cycles.exists(core)) drain_load_cycles[core] = 0;
+    drain_load_cycles[core]++;
   endfunction
 
   function tb_job monitor_job(int core, int unsigned tag, int half_iter, string what);
@@ -245,6 +253,7 @@ class tb_scoreboard;
     job.done_cycle = now_cycle();
     if (job.inject == ALC_ST_DESC_READ_ERR) words[0] = '0;
     if (job.may_abort && words[1][7:0] == ALC_ST_ABORTED) job.inject = ALC_ST_ABORTED;
+    if (job.may_timeout && words[1][7:0] == ALC_ST_TIMEOUT) job.inject = ALC_ST_TIMEOUT;
 
     // validated after its profile was disabled
     if (job.may_disable && words[1][7:0] == ALC_ST_PROFILE_DISABLED) begin

@@ -823,16 +823,18 @@ class tb_tests_spec_jobs extends tb_tests_rules;
 
   // One round: the job is submitted on ring 1 and the abort is written
   // offset cycles after the calibrated event. Returns 1 when the record
-  // has ABORTED.
+  // has ABORTED. With own_allowed set, a watchdog limit may end the job
+  // with TIMEOUT or leave it its own status.
   task abort_round(tb_job job, int limit, longint event_delay, int offset, bit do_abort,
-                   output bit aborted, output longint event_at);
+                   output bit aborted, output longint event_at, input bit own_allowed = 1'b0);
     logic [15:0] block;
     logic [31:0] data;
     longint      start;
     block = ALC_REG_RING_BASE + ALC_REG_RING_STRIDE;
     env.axil.write(ALC_REG_WDOG_LIMIT, 32'(limit));
-    job.may_abort = 1'b1;
-    if (limit != 0) job.inject = ALC_ST_TIMEOUT;
+    job.may_abort = do_abort;
+    if (limit != 0 && own_allowed) job.may_timeout = 1'b1;
+    else if (limit != 0) job.inject = ALC_ST_TIMEOUT;
     env.drain_lock.get();
     env.axil.write(ALC_REG_IRQ_STATUS, 32'hFFFF_FFFF);
     env.submit(job, 1);
