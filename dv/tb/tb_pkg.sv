@@ -77,6 +77,7 @@ package tb_pkg;
   `include "tb_tests_spec_host.svh"
   `include "tb_tests_spec_rules.svh"
   `include "tb_tests_spec_trace.svh"
+  `include "tb_tests_spec_drain.svh"
 
   // scoreboard reached by the bound core monitors
   tb_scoreboard sb;

@@ -237,7 +237,7 @@ module tb_top
   tb_axil_drv axil_drv;
   tb_axi_mem  mem;
   tb_env      env;
-  tb_tests_spec_trace tests;
+  tb_tests_spec_drain tests;
   string      test_name;
 
   // counts, PASS or FAIL line and exit status
