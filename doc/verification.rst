@@ -127,7 +127,9 @@ test-top           smoke, noiseless, reject, reset, pingpong, errors,   2 cores 
                    spec_host_err_capture, spec_cring_writing,
                    spec_abort_apart, spec_abort_retry,
                    spec_abort_flight, spec_rules_strobes,
-                   spec_reset_mem, spec_reset_lite
+                   spec_reset_mem, spec_reset_lite,
+                   spec_crc_stop_each, spec_drain_stress,
+                   spec_end_window
 test-top           profile_swap, random, memstress, axi_stall,          4 cores with 512 couples
                    axi_rings_small, axi_fast, axi_desc_fields,
                    axi_err_soak, spec_idle_first, seed cases
@@ -455,6 +457,20 @@ alone, ERR_STATUS and CWERR_SLOT writes
 that change nothing, RINGS_ACTIVE
 Ring PROD and completion CONS above       regs_ring_sizes
 2^SIZE at every SIZE from 1 to 15
+First CRC pass at each half-iteration     spec_crc_stop_each
+from 1 to 2I and never, by the CRC and
+the either rule, at W 32 and 64, N from
+48 to the largest, 4 and 8-bit LLRs,
+rates 1/3 to 6/7, under random write
+backpressure and read latency
+Drain under every write backpressure      spec_drain_stress
+pattern of the memory model, beside a
+loading half, odd N and N off the
+multiples of 8 and 16, every REENC mode
+Abort and watchdog expiry in every cycle  spec_end_window
+from before the last decision write to
+the record write, after a CRC stop and
+with early stop off
 ========================================  =============================================
 
 The register tests hold their expected values in a map written from the
@@ -1064,6 +1080,127 @@ flush also show in the results, with extrinsic values of Y wrong at offsets
 a_perm_cfg_reduce alone, because the discarded set-up leaves Y and Z
 bit-exact.
 
+spec_crc_stop_each, spec_drain_stress and spec_end_window check the end of
+a decode at the ports of alc_top: the CRC pass of the CRC early-stop modes,
+the half-iteration that a pass cancels, and the drain (re-encoder pass 2,
+the decision and re-encoded writes, the channel error count and the
+record). Every job is checked by the scoreboard against the model and,
+before it is sent, against the stop rule, CRC, channel error count,
+re-encoder and output layouts of the specification, as in the spec_codec
+tests.
+
+spec_crc_stop_each places the first CRC pass at a chosen half-iteration h.
+Each job is first decoded by the model with early stop off. The CRC
+register is linear in its initial value, so the initial value that clears
+it after the decisions of h is the register of those decisions taken from
+zero, shifted back 2N times with no input. This needs bit 0 of the
+polynomial set, and each job gets a profile of its own with that initial
+value. The received values are drawn again until the stop rule of decoder
+section 6.4, applied to the model's decisions, is first met at h. Below the
+last half-iteration, half-iteration h + 1 must also change a decision, so
+that results kept from the cancelled half-iteration would show in the
+decisions, the re-encoded output, HALF_ITERS and the CRC fields. A job
+without a stop takes a random initial value that no half-iteration meets.
+The model then decodes the job again with its own mode. The cases are
+listed below.
+
+==============  ====================  ==================================
+Rule            Iterations            First pass at half-iteration
+==============  ====================  ==================================
+CRC             3                     1, 2, 3, 4, 5, 6 and never
+Either          3                     1, 2, 3, 4, 5, 6 and never
+CRC             1                     1
+Either          1                     2
+CRC             16                    31 and 32
+==============  ====================  ==================================
+
+Random received values settle long before half-iteration 31, so a stop
+there under the either rule was not reached and is not in the table. The
+18 jobs take W = 32 and 64, N = 48, 65, the largest N of the build, that N
+less two and random odd and even N (16 iterations only at N = 48 and 65),
+DVB-RCS and random tap sets, CRC lengths of 8, 16, 24 and 32, 4 and 8-bit
+LLRs with one or two replicas, masks 0 to 4 (rates 1/3, 4/5, 6/7, 2/3 and
+1/2) and every REENC mode. Reads have a random latency of up to 200
+cycles, every channel is ready in 60 % of cycles, and write responses come
+10 to 400 cycles after the last beat. The jobs run in batches of up to
+eight, one per profile. The scoreboard also fails a decision write of any
+half-iteration after the stop.
+
+spec_drain_stress runs six write patterns of the memory model in turn. They
+are given in the table below.
+
+=======  ===============================================================
+Pattern  Write channels
+=======  ===============================================================
+1        AW ready in 6 % of cycles, W always ready, so W beats run ahead
+         of their address
+2        AW always ready, W ready in 6 % of cycles
+3        responses held until eight writes are outstanding or for 300
+         cycles, gaps in 60 % of cycles
+4        stalls of up to 150 cycles on every channel, reads included
+5        responses 100 to 600 cycles after the last beat, data visible
+         only with its response
+6        one-cycle latency, every channel always ready
+=======  ===============================================================
+
+Each pattern sends six jobs on ring 0 behind one doorbell. A short job
+lands on each core first, and a job of four 8-bit replicas at rate 1/3 or
+on a punctured mask near the largest N follows into the core's other half,
+so the short job drains while the long one loads. Two more short jobs then
+take the halves as they free. Both profiles use the DVB-RCS taps with four
+equal Q values, which hold for every N that is not a multiple of 4 and
+shares no factor with P0. The jobs therefore take odd N and even N that are
+not multiples of 4, from 50 to 255 and 1,021 on the two-core build, at W =
+32 and 64. One profile keeps the standard masks and the other draws masks
+3 to 5 at random. The jobs cycle through every REENC mode and early-stop
+mode, LLR widths 4 to 8 and one or two replicas, with noise that gives
+channel errors. The core monitor counts the cycles in which one half of a
+core is DRAINING while its other half is LOADING. The test fails when a
+core has no such cycle, when no job has a channel error or when no write
+beat came ahead of its address.
+
+spec_end_window decodes DVB-RCS at N = 48 with a CRC of one bit and
+polynomial 0, which passes on any decisions. A job of two iterations in CRC
+mode therefore stops after half-iteration 1 and cancels half-iteration 2 in
+the same cycles every time. The memory has a fixed latency of 10 cycles and
+the register port no delay. A calibration round gives the cycles of the
+dispatch at the core, the last decision write and the record write. The
+rounds of spec_abort_race then write the ring abort in every cycle from 12
+cycles before the last decision write to 4 cycles after the record write,
+one job per round. A second sweep sets WDOG_LIMIT to every count over the
+same span, counted from the dispatch, with no abort. Each round must give
+exactly one record, ABORTED or TIMEOUT up to one offset and the job's own
+status after it, both outcomes must be reached, and an aborted ring must
+end disabled with ABORT_DONE set and CONS at PROD. The job of the next
+round is then checked bit for bit on the same core. Both sweeps run again
+on a job of one iteration with early stop off. Interface sections 9.3 and
+10 give the outcomes, but not the cycle of the hand-over, so the offset of
+the turn is only reported.
+
+The three tests pass on the present RTL, each run alone with the seed and
+cycle limit of dv/tb/tests.list. The table below gives their cycles and run
+times, which add about 30 s of one core to make test-top.
+
+====================  ========  ========  ==============================
+Test                  Cycles    Run time  Result
+====================  ========  ========  ==============================
+spec_crc_stop_each    67,237    3.2 s     18 of 18 stop cases
+spec_drain_stress     64,986    5.2 s     36 jobs, 11,333 channel errors
+spec_end_window       441,039   22.0 s    776 rounds
+====================  ========  ========  ==============================
+
+The run times are wall-clock seconds of the 2-core testbench. In
+spec_drain_stress, core 0 drained beside a loading half in 1,842 cycles and
+core 1 in 2,221, and 141 write beats came ahead of their address. The
+write responses of pattern 3 were released by the 300-cycle limit, because
+the block had at most four writes outstanding. In spec_end_window the
+record write came 177 cycles after the last decision write with the CRC
+stop and 107 cycles after it with early stop off. In both jobs an abort
+written 16 or more cycles before the record write at the port gave ABORTED,
+and a later one the job's own status. A WDOG_LIMIT of 12 or more cycles
+below the count of the record write, taken from the dispatch at the core,
+gave TIMEOUT, and a higher one OK.
+
 4. Corner cases
 ===============
 
@@ -1093,12 +1230,13 @@ sits in the core's other buffer half           counts such an abort with the suc
                                                long job, and core abort_window, which
                                                sweeps the abort cycle (section 3).
 Early stop at the first half-iteration         core crc (jobs crc8_first to crc32_first),
-                                               early_stop for the stability rule, and
-                                               spec_record_stop
+                                               early_stop for the stability rule,
+                                               spec_record_stop and spec_crc_stop_each
 No convergence by the last half-iteration      core crc (crc_not_converged), core small
-                                               (stable_not_converged) and
+                                               (stable_not_converged),
                                                spec_record_stop, which also stops at the
-                                               last half-iteration with OK
+                                               last half-iteration with OK, and
+                                               spec_crc_stop_each
 =============================================  ============================================
 
 The core monitor hands every job that a core takes at dispatch to the
