@@ -1124,7 +1124,12 @@ LLRs with one or two replicas, masks 0 to 4 (rates 1/3, 4/5, 6/7, 2/3 and
 cycles, every channel is ready in 60 % of cycles, and write responses come
 10 to 400 cycles after the last beat. The jobs run in batches of up to
 eight, one per profile. The scoreboard also fails a decision write of any
-half-iteration after the stop.
+half-iteration after the stop, which unit interfaces section 5.3 forbids.
+Note that the bound core monitor compares every extrinsic write with the
+model, which computes no half-iteration after the stop. A core that writes
+extrinsics of the half-iteration that a CRC pass cancels therefore fails
+this test and every other test in a CRC mode, even when every result at the
+ports is right.
 
 spec_drain_stress runs six write patterns of the memory model in turn. They
 are given in the table below.
@@ -1200,6 +1205,14 @@ written 16 or more cycles before the record write at the port gave ABORTED,
 and a later one the job's own status. A WDOG_LIMIT of 12 or more cycles
 below the count of the record write, taken from the dispatch at the core,
 gave TIMEOUT, and a higher one OK.
+
+Rows 71, 67 and 38 of dv/mutants/mutants.tsv (the pass-2 beats of alc_enc,
+the data valid of the CRC pass and the half-iteration count at the finish)
+were each applied to a copy of the RTL, and the three tests were run alone
+on each copy. spec_crc_stop_each and spec_drain_stress failed on all three
+rows, at the cycle limit on row 71 and on the record otherwise.
+spec_end_window failed on rows 71 and 38 and passed on row 67, because its
+CRC of polynomial 0 passes on any decisions.
 
 4. Corner cases
 ===============

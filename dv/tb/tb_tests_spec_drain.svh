@@ -45,10 +45,9 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
   // until a CRC start value gives the first stop of the specification at
   // half-iteration target (0 for none). A stop before the last
   // half-iteration also needs the next one to change a decision, so that
-  // results kept from the cancelled half-iteration would show. The model
-  // then decodes again with the job's own mode.
-  // Random received values settle within a few iterations, so a late stop
-  // draws noisy values near the edge of convergence instead.
+  // results kept from the cancelled half-iteration would show. Random
+  // received values settle within a few iterations, so a late stop draws
+  // noisy values near the edge of convergence instead.
   function tb_job crc_stop_job(tb_job shape, int target, string what);
     bit late;
     late = target > 8;
@@ -68,11 +67,13 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
         return null;
       end
 
-      last             = 2 * job.iterations;
-      job.es_mode      = shape.es_mode;
+      last              = 2 * job.iterations;
+      job.es_mode       = shape.es_mode;
       job.prof.crc_init = (target == 0) ? $urandom() : crc_start_for(job, target);
       if (first_stop(job) == target &&
           (target == 0 || target == last || !spec_stable(job, target + 1))) begin
+
+        // the job's own mode
         job.prof.apply(job.h, 1'b1);
         alc_dpi_desc_set(job.h, "es_mode", job.es_mode);
         job.decode();
@@ -108,10 +109,10 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
       default: n = top - 2;
     endcase
 
-    // Long jobs stay short in N, except where a decision must still change
-    // after 30 half-iterations, which random received values give only
-    // over many couples.
+    // Long jobs stay short in N, but a stop at half-iteration 31 needs
+    // enough couples for a decision to change after it.
     if (iterations > 4) n = (j % 2 == 0) ? ALC_MIN_COUPLES : top / 2;
+
     if (j % 3 == 2) begin
       prof = new();
       prof.set_random(n, top);
@@ -121,6 +122,7 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
       n    = dvb_top_n(n);
       prof = dvb_profile(n, j % 2 == 1);
     end
+
     // every iteration scaled apart, so late decisions keep moving
     if (iterations > 4) prof.scale = '{31, 0, 1, 30, 2, 29, 16, 15, 17, 8, 24, 3, 28, 4, 27, 5};
     prof.window64 = j % 2;
@@ -135,12 +137,12 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
     return shape;
   endfunction
 
-  // Every stop from half-iteration 1 to 6 of three iterations and none,
-  // under the CRC rule and under either rule, then the two stops of one
-  // iteration and the last two of sixteen under the CRC rule. Random
-  // received values settle long before half-iteration 31, so the either
-  // rule would stop them there by stability. Each job has a profile of its own,
-  // so the batches hold at most eight.
+  // Every first stop from half-iteration 1 to 6 of three iterations, and
+  // none, under the CRC rule and under either rule, then both stops of one
+  // iteration and the last two of sixteen. Received values settle long
+  // before half-iteration 31, where the either rule would stop them by
+  // stability, so the long jobs use the CRC rule. Each job has a profile of
+  // its own, so a batch holds at most eight.
   task test_spec_crc_stop_each();
     int    iterations[$];
     int    modes[$];
@@ -216,6 +218,7 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
     "one-cycle memory"
   };
 
+  // Pattern -1 restores the default memory.
   function void write_pattern(int pattern);
     env.mem.set_random(70, 20, 120);
     env.mem.b_lat_min    = 0;
@@ -248,7 +251,8 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
         env.mem.b_lat_min   = 100;
         env.mem.b_lat_max   = 600;
       end
-      default: env.mem.set_fixed(1);
+      5: env.mem.set_fixed(1);
+      default: ;
     endcase
   endfunction
 
@@ -330,8 +334,7 @@ class tb_tests_spec_drain extends tb_tests_spec_trace;
       tb_info($sformatf("%s: %0d jobs drained, %0d write beats ahead of their address so far",
                         pattern_names[pattern], batch.size(), env.mem.w_early));
     end
-    write_pattern(0);
-    env.mem.set_random(70, 20, 120);
+    write_pattern(-1);
 
     tb_info($sformatf("spec_drain_stress: %0d jobs, %0d channel errors counted", jobs,
                       chan_total));
