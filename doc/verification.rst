@@ -1114,17 +1114,21 @@ Either          1                     2
 CRC             16                    31 and 32
 ==============  ====================  ==================================
 
-Random received values settle long before half-iteration 31, so a stop
-there under the either rule was not reached and is not in the table. The
-18 jobs take W = 32 and 64, N = 48, 65, the largest N of the build, that N
-less two and random odd and even N (16 iterations only at N = 48 and 65),
-DVB-RCS and random tap sets, CRC lengths of 8, 16, 24 and 32, 4 and 8-bit
-LLRs with one or two replicas, masks 0 to 4 (rates 1/3, 4/5, 6/7, 2/3 and
-1/2) and every REENC mode. Reads have a random latency of up to 200
-cycles, every channel is ready in 60 % of cycles, and write responses come
-10 to 400 cycles after the last beat. The jobs run in batches of up to
-eight, one per profile. The scoreboard also fails a decision write of any
-half-iteration after the stop, which unit interfaces section 5.3 forbids.
+Received values settle long before half-iteration 31, where the either
+rule would stop by stability, so the jobs of sixteen iterations use the CRC
+rule, with noise near the edge of convergence and a scaling table whose
+entries all differ. The 18 jobs take W = 32 and 64, N = 48, 65, the
+largest N of the build, one just below it and random odd and even N (16
+iterations only at N = 48 and about half the largest N), DVB-RCS and
+random tap sets, CRC lengths of 8, 16, 24 and 32, 4 and 8-bit LLRs with
+one or two replicas, masks 0 to 4 (rates 1/3, 4/5, 6/7, 2/3 and 1/2) and
+every REENC mode. Reads have a random latency of up to 200 cycles, AW, W
+and AR are ready in 60 % of cycles, R and B have gaps in 30 %, and write
+responses come 10 to 400 cycles after the last beat. The jobs run in
+batches of up to eight, one per profile. The scoreboard also fails a
+decision write of any half-iteration after the stop, which unit interfaces
+section 5.3 forbids.
+
 Note that the bound core monitor compares every extrinsic write with the
 model, which computes no half-iteration after the stop. A core that writes
 extrinsics of the half-iteration that a CRC pass cancels therefore fails
