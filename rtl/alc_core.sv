@@ -19,16 +19,16 @@ module alc_core
   output logic         idle_o,
   output logic         busy_o,
 
-  // loading
-  output logic           load_valid_o,
-  input  logic           load_ready_i,
-  output alc_load_ctx_t  load_ctx_o,
-  input  logic           load_we_i,
-  input  alc_index_t     load_addr_i,
-  input  alc_sys_word_t  load_sys_i,
-  input  alc_par2_word_t load_par2_i,
-  input  logic           load_done_i,
-  input  alc_status_e    load_status_i,
+  // loading, one couple pair per write
+  output logic                 load_valid_o,
+  input  logic                 load_ready_i,
+  output alc_load_ctx_t        load_ctx_o,
+  input  logic                 load_we_i,
+  input  alc_index_t           load_addr_i,
+  input  alc_sys_word_t  [1:0] load_sys_i,
+  input  alc_par2_word_t [1:0] load_par2_i,
+  input  logic                 load_done_i,
+  input  alc_status_e          load_status_i,
 
   // abort, one level per half
   input logic [1:0] abort_i,
@@ -90,6 +90,8 @@ module alc_core
   localparam int unsigned RowDepth = MAX_COUPLES / RowCouples;
   localparam int unsigned RowWidth = $clog2(RowDepth);
   localparam int unsigned BankWidth = $clog2(RowCouples);
+  localparam int unsigned PairDepth = MAX_COUPLES / 2;
+  localparam int unsigned PairWidth = $clog2(PairDepth);
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [ExtWidth-1:0] ext_word_t;
@@ -98,6 +100,7 @@ module alc_core
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [2*RowCouples-1:0] row_bits_t;
+  typedef logic [PairWidth-1:0] pair_t;
 
   // ==========================================================================
   // Half ownership and sequencing
@@ -425,6 +428,10 @@ module alc_core
     logic par2_req;
     addr_t sys_addr;
     addr_t par2_addr;
+    alc_sys_word_t [1:0] sys_pair;
+    alc_par2_word_t [1:0] par2_pair;
+    logic sys_odd_q;
+    logic par2_odd_q;
     logic dec_we;
     logic crc_access;
     addr_t nat_raddr;
@@ -459,44 +466,64 @@ module alc_core
       end
     end
 
+    // A word holds the couple pair 2r and 2r + 1, so a load writes two
+    // couples per cycle. Reads take one couple, picked by the low address
+    // bit of the read.
     alc_ram_1rw #(
-      .DEPTH(MAX_COUPLES),
-      .WIDTH($bits(alc_sys_word_t))
+      .DEPTH(PairDepth),
+      .WIDTH(2 * $bits(alc_sys_word_t))
     ) u_sys_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (sys_req),
       .we_i   (loading),
-      .addr_i (sys_addr),
+      .addr_i (pair_t'(sys_addr >> 1)),
       .wdata_i(load_sys_i),
-      .rdata_o(sys_rdata[half])
+      .rdata_o(sys_pair)
     );
 
     alc_ram_1rw #(
-      .DEPTH(MAX_COUPLES),
-      .WIDTH($bits(alc_par2_word_t))
+      .DEPTH(PairDepth),
+      .WIDTH(2 * $bits(alc_par2_word_t))
     ) u_par2_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (par2_req),
       .we_i   (loading),
-      .addr_i (par2_addr),
+      .addr_i (pair_t'(par2_addr >> 1)),
       .wdata_i(load_par2_i),
-      .rdata_o(par2_rdata[half])
+      .rdata_o(par2_pair)
     );
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sys_odd_q  <= 1'b0;
+        par2_odd_q <= 1'b0;
+      end else begin
+        if (sys_req && !loading) begin
+          sys_odd_q <= sys_addr[0];
+        end
+        if (par2_req && !loading) begin
+          par2_odd_q <= par2_addr[0];
+        end
+      end
+    end
+
+    assign sys_rdata[half]  = sys_pair[sys_odd_q];
+    assign par2_rdata[half] = par2_pair[par2_odd_q];
+
     // decisions
-    assign dec_we     = decoding && wb_valid_q;
-    assign crc_access = decoding && crc_rd;
-    assign nat_raddr  = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
-    assign row_re     = crc_access || dec_we || drain_access;
-    assign row_waddr  = row_t'(addr_t'(wb_meta_q.addr) >> BankWidth);
-    assign bank_sel   = bank_t'(nat_raddr);
+    assign dec_we           = decoding && wb_valid_q;
+    assign crc_access       = decoding && crc_rd;
+    assign nat_raddr        = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
+    assign row_re           = crc_access || dec_we || drain_access;
+    assign row_waddr        = row_t'(addr_t'(wb_meta_q.addr) >> BankWidth);
+    assign bank_sel         = bank_t'(nat_raddr);
 
     // The CRC row is the read address whenever the decoding half has no
     // write, which keeps the late start of the pass off the address path.
     // The row counter rests at zero between passes.
-    assign row_raddr  = (decoding && !wb_valid_q) ? crc_row : row_t'(nat_raddr >> BankWidth);
+    assign row_raddr        = (decoding && !wb_valid_q) ? crc_row : row_t'(nat_raddr >> BankWidth);
 
     // A row holds couple 8r + b at bits 2b (A) and 2b + 1 (B), which is
     // the CRC order, and each write touches its couple's two bits only.
@@ -597,6 +624,7 @@ module alc_core
   `ALC_ASSERT_IMPLY(a_siso_out_decoding, siso_out_valid, half_state[dec_ptr] == ALC_HALF_DECODING)
   `ALC_ASSERT_KNOWN(a_known_pipe, {wb_valid_q, siso_in_valid})
   `ALC_ASSERT_IMPLY(a_load_addr_range, load_we_i, int'(load_addr_i) < MAX_COUPLES)
+  `ALC_ASSERT_IMPLY(a_load_pair_even, load_we_i, !load_addr_i[0])
   `ALC_ASSERT_IMPLY(a_fetch_sys_range, fetch_sys_rd, int'(fetch_sys_addr) < MAX_COUPLES)
   `ALC_ASSERT_IMPLY(a_fetch_par2_range, fetch_par2_rd, int'(fetch_par2_addr) < MAX_COUPLES)
   `ALC_ASSERT_IMPLY(a_drain_nat_range, drain_rd_i, int'(drain_nat_addr_i) < MAX_COUPLES)

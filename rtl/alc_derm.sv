@@ -10,26 +10,26 @@
 module alc_derm
   import alc_pkg::*;
 (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  // load port of alc_core
-  input  logic           load_valid_i,
-  output logic           load_ready_o,
-  input  alc_load_ctx_t  load_ctx_i,
-  output logic           load_we_o,
-  output alc_index_t     load_addr_o,
-  output alc_sys_word_t  load_sys_o,
-  output alc_par2_word_t load_par2_o,
-  output logic           load_done_o,
-  output alc_status_e    load_status_o,
-  input  logic           abort_i,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  // load port of alc_core, one couple pair per write
+  input  logic                 load_valid_i,
+  output logic                 load_ready_o,
+  input  alc_load_ctx_t        load_ctx_i,
+  output logic                 load_we_o,
+  output alc_index_t           load_addr_o,
+  output alc_sys_word_t  [1:0] load_sys_o,
+  output alc_par2_word_t [1:0] load_par2_o,
+  output logic                 load_done_o,
+  output alc_status_e          load_status_o,
+  input  logic                 abort_i,
   // read client of alc_dma
-  output logic           rd_req_valid_o,
-  input  logic           rd_req_ready_i,
-  output alc_mem_req_t   rd_req_o,
-  input  logic           rd_valid_i,
-  output logic           rd_ready_o,
-  input  alc_rd_beat_t   rd_beat_i
+  output logic                 rd_req_valid_o,
+  input  logic                 rd_req_ready_i,
+  output alc_mem_req_t         rd_req_o,
+  input  logic                 rd_valid_i,
+  output logic                 rd_ready_o,
+  input  alc_rd_beat_t         rd_beat_i
 );
 
   // ==========================================================================

@@ -279,6 +279,8 @@ module alc_enc
   logic    [ALC_NUM_STREAMS-1:0] code;
   logic    [ALC_NUM_STREAMS-1:0] signs;
   logic    [ALC_NUM_STREAMS-1:0] mismatch;
+  logic                          mismatch_valid_q;
+  logic    [ALC_NUM_STREAMS-1:0] mismatch_q;
   logic    [                2:0] mismatch_count;
   couple_t                       couple_in;
   couple_t                       couple_out;
@@ -306,10 +308,22 @@ module alc_enc
 
   assign mismatch = (code ^ signs) & m2_transmit_q;
 
+  // The mismatches are registered before they are counted, because the
+  // LLR signs arrive late from the pair select of the input RAMs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mismatch_valid_q <= 1'b0;
+      mismatch_q       <= '0;
+    end else begin
+      mismatch_valid_q <= pass2_beat && reenc;
+      mismatch_q       <= mismatch;
+    end
+  end
+
   always_comb begin
     mismatch_count = '0;
     for (int unsigned lane = 0; lane < ALC_NUM_STREAMS; lane++) begin
-      mismatch_count = mismatch_count + 3'(mismatch[lane]);
+      mismatch_count = mismatch_count + 3'(mismatch_q[lane]);
     end
   end
 
@@ -420,9 +434,6 @@ module alc_enc
           if (pass2_beat) begin
             state1_q <= alc_next_state(state1_q, drain_nat_dec_i, ctx.code.fb_taps);
             state2_q <= alc_next_state(state2_q, couple2, ctx.code.fb_taps);
-            if (reenc) begin
-              errors_q <= errors_q + ALC_ERRCNT_W'(mismatch_count);
-            end
           end
           if (issue && issue_last) begin
             state_q <= EN_PASS2_WAIT;
@@ -454,6 +465,10 @@ module alc_enc
         end
       endcase
 
+      if (mismatch_valid_q) begin
+        errors_q <= errors_q + ALC_ERRCNT_W'(mismatch_count);
+      end
+
       // An aborted pass stops issuing and ends once its reads are back.
       if (abort_i && (state_q inside {EN_PASS1, EN_PASS1_WAIT, EN_PASS2, EN_PASS2_WAIT}) &&
           !m1_valid_q && !m2_valid_q) begin
@@ -472,7 +487,7 @@ module alc_enc
   // for the end of the set-up of u_perm, because the record releases the
   // half whose context u_perm reads. Only a job that is aborted or not
   // decoded can wait here, for at most the 12 cycles of the set-up.
-  assign sum_valid_o       = (state_q == EN_SUM) && !cpl_valid_o && perm_valid;
+  assign sum_valid_o       = (state_q == EN_SUM) && !cpl_valid_o && perm_valid && !mismatch_valid_q;
   assign sum_end_err_o     = end_err_q;
   assign sum_chan_errors_o = errors_q;
 
@@ -489,5 +504,7 @@ module alc_enc
   `ALC_ASSERT_IMPLY(a_enc_lookup, take && decoded && drain_last_dec2_i && reenc, lookup_hit_i)
   `ALC_ASSERT_IMPLY(a_enc_abort_no_read, abort_i, !drain_rd_o)
   `ALC_ASSERT(a_enc_done_wait, !drain_done_i || (state_q == EN_WAIT))
+  `ALC_ASSERT_IMPLY(a_enc_count_in_job, mismatch_valid_q,
+                    state_q inside {EN_PASS2, EN_PASS2_WAIT, EN_SUM})
 
 endmodule

@@ -85,8 +85,8 @@ module alc_slice
   alc_load_ctx_t                         load_ctx;
   logic                                  load_we;
   alc_index_t                            load_addr;
-  alc_sys_word_t                         load_sys;
-  alc_par2_word_t                        load_par2;
+  alc_sys_word_t   [                1:0] load_sys;
+  alc_par2_word_t  [                1:0] load_par2;
   logic                                  load_done;
   alc_status_e                           load_status;
 

@@ -663,11 +663,11 @@ package core_tb_pkg;
           load_aborted(job);
           continue;
         end
-        for (int k = 0; k < job.n; k++) begin
+        for (int k = 0; k < job.n; k += 2) begin
           while (rng.chance(gap_percent)) begin
             @(negedge vif.clk_i);
           end
-          load_couple(job, k);
+          load_pair(job, k);
         end
         end_load(job.load_status);
       end
@@ -692,17 +692,26 @@ package core_tb_pkg;
       end
     endtask
 
-    // one couple written in one cycle
-    task automatic load_couple(core_job job, int k);
-      vif.load_we <= 1'b1;
+    // couples k and k + 1 written in one cycle, k even, the odd one as zero
+    // past the end of an odd N
+    task automatic load_pair(core_job job, int k);
+      alc_sys_word_t  [1:0] sys;
+      alc_par2_word_t [1:0] par2;
+      sys  = '0;
+      par2 = '0;
+      for (int p = 0; p < 2 && k + p < job.n; p++) begin
+        sys[p]  = {
+          6'(job.chan_at(k + p, 3)),
+          6'(job.chan_at(k + p, 2)),
+          6'(job.chan_at(k + p, 1)),
+          6'(job.chan_at(k + p, 0))
+        };
+        par2[p] = {6'(job.chan_at(k + p, 5)), 6'(job.chan_at(k + p, 4))};
+      end
+      vif.load_we   <= 1'b1;
       vif.load_addr <= ALC_INDEX_W'(k);
-      vif.load_sys <= {
-        6'(job.chan_at(k, 3)),
-        6'(job.chan_at(k, 2)),
-        6'(job.chan_at(k, 1)),
-        6'(job.chan_at(k, 0))
-      };
-      vif.load_par2 <= {6'(job.chan_at(k, 5)), 6'(job.chan_at(k, 4))};
+      vif.load_sys  <= sys;
+      vif.load_par2 <= par2;
       @(negedge vif.clk_i);
       vif.load_we <= 1'b0;
     endtask
@@ -719,7 +728,7 @@ package core_tb_pkg;
       int stop;
       int half;
       stop = rng.range(0, job.n - 1);
-      for (int k = 0; k < stop; k++) begin
+      for (int k = 0; k < stop; k += 2) begin
         vif.load_we   <= 1'b1;
         vif.load_addr <= ALC_INDEX_W'(k);
         vif.load_sys  <= '0;
@@ -1354,7 +1363,7 @@ package core_tb_pkg;
       end
     endtask
 
-    // load_pace cycles per couple, and a stop at the abort of the half
+    // load_pace cycles per couple pair, and a stop at the abort of the half
     virtual task automatic loader();
       forever begin
         core_job job;
@@ -1369,7 +1378,7 @@ package core_tb_pkg;
           fail($sformatf("%s: loaded before its half was seen", job.name));
         end
         stopped = 1'b0;
-        for (int k = 0; k < job.n; k++) begin
+        for (int k = 0; k < job.n; k += 2) begin
           for (int w = 1; w < job.load_pace; w++) begin
             if (half >= 0 && vif.abort[half]) begin
               break;
@@ -1380,7 +1389,7 @@ package core_tb_pkg;
             stopped = 1'b1;
             break;
           end
-          load_couple(job, k);
+          load_pair(job, k);
         end
         end_load(stopped ? ALC_ST_ABORTED : job.load_status);
       end

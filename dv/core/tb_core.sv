@@ -532,7 +532,7 @@ module tb_core;
     end
     if (slow_y) begin
       win_y = new_job("y_slow", env.rng.range(400, 500), 32, env.rng.range(0, 64), 1);
-      win_y.load_pace = 4;
+      win_y.load_pace = 8;
     end else begin
       win_y = new_job("y", env.rng.range(48, 64), 32, env.rng.range(0, 64), 1);
     end

@@ -48,8 +48,8 @@ module tb_derm;
   alc_load_ctx_t  load_ctx;
   logic           load_we;
   alc_index_t     load_addr;
-  alc_sys_word_t  load_sys;
-  alc_par2_word_t load_par2;
+  alc_sys_word_t  [1:0] load_sys;
+  alc_par2_word_t [1:0] load_par2;
   logic           load_done;
   alc_status_e    load_status;
   logic           abort;
@@ -100,6 +100,9 @@ module tb_derm;
   longint             stream_bytes       [ALC_MAX_REPLICAS];
   int                 stream_beats_read  [ALC_MAX_REPLICAS];
   int                 replicas;
+  int                 latency;
+  int                 last_beat_cycle;
+  int                 pending_due        [               $];
 
   always_comb begin
     rd_beat = '0;
@@ -119,6 +122,7 @@ module tb_derm;
     rd_req_ready <= ($urandom_range(99) < ready_pct);
     if (!rst_n) begin
       pending.delete();
+      pending_due.delete();
       beat_index <= 0;
       rd_valid   <= 1'b0;
     end else if (rd_req_valid && rd_req_ready) begin
@@ -150,22 +154,26 @@ module tb_derm;
         requests_after_abort++;
       end
       pending.push_back(rd_req);
+      pending_due.push_back(cycle + latency);
     end
     if (!rst_n) begin
     end else if (rd_valid && rd_ready) begin
       if (rd_beat.err) begin
         err_sent <= 1'b1;
       end
-      beats_taken <= beats_taken + 1;
+      beats_taken     <= beats_taken + 1;
+      last_beat_cycle <= cycle;
       if (rd_beat.last) begin
         void'(pending.pop_front());
+        void'(pending_due.pop_front());
         beat_index <= 0;
       end else begin
         beat_index <= beat_index + 1;
       end
       rd_valid <= 1'b0;
     end else if (!rd_valid || !rd_ready) begin
-      rd_valid <= (pending.size() != 0) && ($urandom_range(99) < valid_pct);
+      rd_valid <= (pending.size() != 0) && (pending_due[0] <= cycle) &&
+                  ($urandom_range(99) < valid_pct);
     end
   end
 
@@ -181,15 +189,22 @@ module tb_derm;
   // Couple writes
   // ==========================================================================
 
-  alc_sys_word_t  got_sys  [ALC_ABS_MAX_COUPLES];
-  alc_par2_word_t got_par2 [ALC_ABS_MAX_COUPLES];
-  int             got_count[ALC_ABS_MAX_COUPLES];
+  alc_sys_word_t  got_sys     [ALC_ABS_MAX_COUPLES + 1];
+  alc_par2_word_t got_par2    [ALC_ABS_MAX_COUPLES + 1];
+  int             got_count   [ALC_ABS_MAX_COUPLES + 1];
+  int             odd_address;
 
+  // every write carries the couple pair at load_addr and load_addr + 1
   always @(posedge clk) begin
     if (load_we) begin
-      got_sys[load_addr]   <= load_sys;
-      got_par2[load_addr]  <= load_par2;
-      got_count[load_addr] <= got_count[load_addr] + 1;
+      for (int p = 0; p < 2; p++) begin
+        got_sys[int'(load_addr)+p]   <= load_sys[p];
+        got_par2[int'(load_addr)+p]  <= load_par2[p];
+        got_count[int'(load_addr)+p] <= got_count[int'(load_addr)+p] + 1;
+      end
+      if (load_addr[0]) begin
+        odd_address <= odd_address + 1;
+      end
     end
     if (load_we && abort) begin
       writes_after_abort <= writes_after_abort + 1;
@@ -222,7 +237,8 @@ module tb_derm;
   task automatic run_case(input int n, input int width, input int period,
                           input int unsigned patterns[6], input int reps, input int scale,
                           input int value_mode, input int inject_err, input string name,
-                          input int reset_after = 0, input int abort_after = 0);
+                          input int reset_after = 0, input int abort_after = 0,
+                          input int tail_bound = 0);
     chandle       h;
     alc_job_ctx_t ctx;
     int           bytes;
@@ -284,9 +300,10 @@ module tb_derm;
     for (int s = 0; s < ALC_NUM_STREAMS; s++) begin
       ctx.mask.pattern[s] = patterns[s];
     end
-    for (int k = 0; k < n; k++) begin
+    for (int k = 0; k <= n; k++) begin
       got_count[k] = 0;
     end
+    odd_address        = 0;
     beats_taken        = 0;
     err_beat           = inject_err ? $urandom_range(bytes / 16 * reps - 1) : -1;
     err_sent           = 1'b0;
@@ -332,6 +349,15 @@ module tb_derm;
 
     while (!load_done && cycle - start < CaseCycles) @(posedge clk);
     abort <= 1'b0;
+    if (load_done && tail_bound != 0) begin
+      $display("     %s: load done %0d cycles after the last beat, bound %0d", name,
+               cycle - last_beat_cycle, tail_bound);
+      if (cycle - last_beat_cycle > tail_bound) begin
+        $display("ERROR: %s load done %0d cycles after the last beat, above %0d", name,
+                 cycle - last_beat_cycle, tail_bound);
+        errors++;
+      end
+    end
     if (!load_done) begin
       hung(name, "never finished");
     end else if (abort_after != 0) begin
@@ -367,6 +393,10 @@ module tb_derm;
                    stream_beats_read[r], bytes / 16);
           errors++;
         end
+      end
+      if (odd_address != 0) begin
+        $display("ERROR: %s wrote %0d pairs at an odd couple", name, odd_address);
+        errors++;
       end
       for (int k = 0; k < n; k++) begin
         logic [5:0][ALC_CHAN_W-1:0] values;
@@ -425,6 +455,7 @@ module tb_derm;
     ready_pct  = 60;
     valid_pct  = 70;
     replicas   = 1;
+    latency    = 0;
     rst_n      = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
@@ -463,6 +494,18 @@ module tb_derm;
     // DVB-RCS rate 6/7 layout and a mask with a fully punctured phase
     patterns = '{32'h3F, 32'h3F, 32'h01, 32'h00, 32'h01, 32'h00};
     run_case(752, 6, 6, patterns, 1, 8, 0, 0, "rate67");
+    run_case(751, 5, 6, patterns, 2, 8, 0, 0, "rate67_odd_n");
+
+    // Short stream behind a 200-cycle memory at full rate. The couple pairs
+    // keep up with the beats, so loading ends within the bound after the
+    // last beat.
+    ready_pct = 100;
+    valid_pct = 100;
+    latency   = 200;
+    run_case(752, 4, 6, patterns, 1, 8, 0, 0, "rate67_tail", 0, 0, 64);
+    latency   = 0;
+    ready_pct = 60;
+    valid_pct = 70;
     patterns = '{32'h0D, 32'h0D, 32'h01, 32'h04, 32'h08, 32'h00};
     run_case(200, 5, 4, patterns, 2, 20, 0, 0, "punctured_phase");
     patterns = '{32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0};

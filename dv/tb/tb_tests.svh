@@ -1218,6 +1218,8 @@ class tb_tests;
       "perf_latency": test_perf_latency();
       "perf_latency_r45": perf_latency_at(1, 6, 8, 0);
       "perf_latency_r67": perf_latency_at(2, 6, 8, 0);
+      "perf_latency_r67_w4": perf_latency_at(2, 4, 8, 0);
+      "perf_latency_r67_w4_64": perf_latency_at(2, 4, 8, 1);
       "perf_latency_w64": perf_latency_at(0, 8, 2, 1);
       "axi_desc_err": test_axi_desc_err();
       "axi_llr_err": test_axi_llr_err();

@@ -21,8 +21,8 @@ module row17_written
   logic           load_ready;
   logic           load_we;
   alc_index_t     load_addr;
-  alc_sys_word_t  load_sys;
-  alc_par2_word_t load_par2;
+  alc_sys_word_t  [1:0] load_sys;
+  alc_par2_word_t [1:0] load_par2;
   logic           load_done;
   alc_status_e    load_status;
   logic           rd_req_valid;
