@@ -240,5 +240,10 @@ module alc_derm_depuncture
   `ALC_ASSERT_IMPLY(a_derm_halt_no_write, halt_i, !emit)
   `ALC_ASSERT_IMPLY(a_derm_pair_even, load_we_o, !load_addr_o[0])
   `ALC_ASSERT_IMPLY(a_derm_pop_fits, row_pop_o && !halt_i, kept <= WindowCountW'(PairValues))
+  `ALC_ASSERT(a_derm_pair_need, pair_need <= WindowCountW'(PairValues))
+
+  // a pair that does not fit yet always leaves room for the next row
+  `ALC_ASSERT_IMPLY(a_derm_window_grows, run_i && !halt_i && !couples_done_q && !emit,
+                    window_count_q <= WindowCountW'(PairValues))
 
 endmodule
