@@ -117,9 +117,10 @@ LSB scale ``s`` (0 to 63, in 1/8 steps):
 
 A punctured position has ``x = 0``.
 
-The input RAMs of a job half hold, at address ``k``, the values
+The input RAMs of a job half hold, for couple ``k``, the values
 ``(A_k, B_k, Y1_k, W1_k)`` of natural couple ``k`` and ``(Y2_k, W2_k)`` of
-interleaved couple ``k``.
+interleaved couple ``k``. Word ``r`` holds couples ``2r`` and ``2r + 1``,
+which alc_derm writes in one cycle.
 
 3.2 Decoder orientation
 -----------------------
@@ -260,6 +261,13 @@ length ``Lp`` is 0 to 64, both from the profile. There are
 ``ceil(N / W)`` windows, and window ``w`` covers positions
 ``wW .. min((w+1)W, N) - 1``. The last window may be short, and at
 ``N < W`` there is one window.
+
+Half-iteration 1 starts once every couple of the job is loaded. Loading
+writes two couples per cycle and takes at least ``N / 2`` cycles from the
+first LLR beat, so on long streams it ends with the beats. After the last
+half-iteration the drain reads one couple per cycle for pass 2 of the
+re-encoder, the decision and code output and the channel error count, so
+it takes at least ``N`` cycles.
 
 Each decoder ``d`` keeps, for the current job, a forward carry
 ``Ca[d]``, a backward carry ``Cb[d]`` and one boundary vector ``Bd[d][w]``

@@ -113,8 +113,8 @@ The second review's cases are listed below.
    * - R2-4
      - The latency budget omitted the loading time left after the last LLR beat, about 669 cycles at rate 6/7, which pushes the latency to about 11,531 cycles.
      - serious
-     - No change. alc_derm keeps at most four bursts in flight with a small buffer, so the last beat arrives when loading is nearly done. Measured 10,910 cycles at rate 4/5, 10,875 at rate 6/7 and 11,207 at rate 1/3 with W = 64 (make perf-top). The margin depends on that shallow buffering, and a deeper loader must be measured again.
-     - make perf-top, tests perf_latency_r45, perf_latency_r67 and perf_latency_w64
+     - alc_derm writes a couple pair per cycle into input RAM words of two couples. With one couple per cycle the last beat arrived when loading was nearly done only for long streams. At rate 6/7 with 4-bit values about 400 cycles of loading followed it, and the latency was 11,572 cycles with W = 64 and 11,188 with W = 32. At W = 32 the first extrinsic write now comes 216 cycles after the last beat instead of 527, and not sooner, because alc_derm paces its reads by the beats it has taken, so the faster load also brings the last read forward. Measured 11,261 and 10,877 cycles for those two cases, 10,845 at rate 4/5 and 10,828 at rate 6/7 with 6-bit values, and 11,207 at rate 1/3 with W = 64 (make perf-top). The figures before the change were measured with the same tests on the 16-core testbench of the earlier RTL.
+     - make perf-top, tests perf_latency_r45, perf_latency_r67, perf_latency_r67_w4, perf_latency_r67_w4_64 and perf_latency_w64, and make test-slice, tb_derm case rate67_tail
    * - R2-5
      - Training window boundaries in the first iteration, the fallback for a missed accuracy target, does not fit two window banks.
      - moderate

@@ -592,13 +592,19 @@ The load port is listed below.
      - a half entered LOADING. The context is held from the handshake until load_done_i, and alc_derm reads the job fields from it without a copy.
    * - load_we_i, load_addr_i (alc_index_t)
      - in
-     - write couple k of the LOADING half
-   * - load_sys_i (alc_sys_word_t), load_par2_i (alc_par2_word_t)
+     - write couples k and k + 1 of the LOADING half, k even
+   * - load_sys_i[2] (alc_sys_word_t), load_par2_i[2] (alc_par2_word_t)
      - in
-     - A, B, Y1, W1 of natural couple k and Y2, W2 of interleaved couple k
+     - A, B, Y1, W1 of natural couples k and k + 1 (element 0 for k) and Y2, W2 of interleaved couples k and k + 1
    * - load_done_i, load_status_i (alc_status_e)
      - in
      - all couples written (OK), or LLR_READ_ERR, or ABORTED
+
+Each input RAM word of a half holds the couple pair 2r and 2r + 1, so
+alc_derm writes two couples per cycle. A read of the step fetch or of the
+drain takes one couple, and the low bit of its address, kept in a flop of
+the half, picks the couple out of the word. When N is odd the last write
+carries couple N - 1 and a zero couple N, which is never read.
 
 5.2 Half state and abort
 ------------------------
@@ -888,7 +894,7 @@ holds the context.
    * - alc_derm_sum
      - the chunk accumulator RAM that sums the replicas, the LSB scale with rounding and saturation, and the row FIFO with its credits
    * - alc_derm_depuncture
-     - the value window, the mask phase counter and the couple writes towards alc_core
+     - the value window, the mask phase counters and the couple pair writes towards alc_core
 
 The units exchange the signals in the table below. A job ends once
 alc_derm_ctrl has no request or burst outstanding and no couple write is on
@@ -924,4 +930,23 @@ alc_derm_sum reports that every row in flight is gone.
      - scaled rows out of the FIFO
    * - couples_done_o, load_we_o, drained_o
      - depuncture and sum, ctrl
-     - every couple has been written, a couple write is on the load port, the accumulator, scale and FIFO hold no row and every credit is back
+     - every couple has been written, a pair write is on the load port, the accumulator, scale and FIFO hold no row and every credit is back
+
+alc_derm_depuncture writes the couples in pairs, one pair per cycle once its
+value window holds the values that the mask phases of both couples transmit.
+The window holds three rows of six values and takes a row whenever at most
+twelve remain, so it can always grow to the need of the next pair. One row
+enters per cycle, which keeps two couples per cycle going whenever a pair
+needs six values or fewer, as at rates 4/5 and 6/7, and limits lower rates to
+the row rate, where the longer stream arrives later anyway.
+
+On a short stream loading still ends after the last beat, because
+alc_derm_ctrl sends a read only while fewer than four bursts are taken in
+part or not at all, so the reads follow the loading. At N = 752, rate 6/7
+and 4-bit values behind a 200-cycle memory, the last of five bursts is
+requested once the first chunk has been taken. The first extrinsic write of
+the job then comes 216 cycles after the last beat, against 167 with 6-bit
+values, whose longer stream ends with the loading (make perf-top, tests
+perf_latency_r67_w4 and perf_latency_r67). tb_derm checks the same stream against a bound of 64
+cycles from the last beat to load_done_o, with the beats of a burst two
+cycles apart, and it takes 19 (make test-slice, case rate67_tail).

@@ -138,6 +138,7 @@ test-top-full      full                                                 16 cores
                                                                         couples
 perf-top           perf_tput, perf_tput_rep2, perf_tput_rep4,           16 cores with 2,048
                    perf_latency, perf_latency_r45, perf_latency_r67,    couples
+                   perf_latency_r67_w4, perf_latency_r67_w4_64,
                    perf_latency_w64
 formal             fifo, skid, rr_arb, core_ctrl, dma_wr,               SymbiYosys and Verilator
                    dma_rd_short, dma_rd_long, jobq, jobq_port, csr
@@ -292,7 +293,10 @@ Exclusive ownership of buffer halves      formal core_ctrl
 RAM wrappers and ASAP7 macros             alc_ram_tb
 Throughput and latency targets            perf_tput, perf_latency,
                                           perf_latency_r45, perf_latency_r67,
+                                          perf_latency_r67_w4,
+                                          perf_latency_r67_w4_64,
                                           perf_latency_w64
+Loading ends soon after the last beat     tb_derm (rate67_tail)
 One read client at one beat per clock     tb_dma throughput, tb_dma hold
 Read clients holding data back within     tb_dma stall and hold, formal dma_rd
 the hold rule
@@ -1042,7 +1046,7 @@ its last step has been fed, or the first cycle in which X's half is FREE
 again after X was aborted one cycle after one of those events and drained.
 The runs that follow raise abort_i first at each edge from 4 before the
 event to 12 after it, on X, on Y loaded (READY) or still loading one couple
-in four cycles (LOADING), or, in the cases of the freed half, on Z in the
+pair in eight cycles (LOADING), or, in the cases of the freed half, on Z in the
 12 cycles after its dispatch. Every job must then end as the scoreboard and
 the model expect: ABORTED where the abort met it LOADING, READY or
 DECODING, and bit-exact otherwise, Z included. Each case must reach the
@@ -1086,6 +1090,7 @@ Fully punctured positions                      tb_derm (punctured_phase, nothing
                                                spec_out_layout
 A mask that transmits nothing for the whole    zero_llr, tb_derm (nothing_sent)
 job, so every LLR stream has zero beats
+Odd N, whose last input word holds one couple  tb_derm (rate67_odd_n), core small
 Abort mid-decode while the successor job       abort, which fails unless the core monitor
 sits in the core's other buffer half           counts such an abort with the successor of
                                                another ring, core abort, which aborts
