@@ -90,6 +90,10 @@ module alc_core
   localparam int unsigned RowDepth = MAX_COUPLES / RowCouples;
   localparam int unsigned RowWidth = $clog2(RowDepth);
   localparam int unsigned BankWidth = $clog2(RowCouples);
+  localparam int unsigned CrcCouples = 16;
+  localparam int unsigned CrcDepth = MAX_COUPLES / CrcCouples;
+  localparam int unsigned CrcRowWidth = $clog2(CrcDepth);
+  localparam int unsigned CrcBankWidth = $clog2(CrcCouples);
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [ExtWidth-1:0] ext_word_t;
@@ -98,6 +102,9 @@ module alc_core
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [2*RowCouples-1:0] row_bits_t;
+  typedef logic [CrcRowWidth-1:0] crc_row_t;
+  typedef logic [CrcBankWidth-1:0] crc_bank_t;
+  typedef logic [2*CrcCouples-1:0] crc_bits_t;
 
   // ==========================================================================
   // Half ownership and sequencing
@@ -123,7 +130,8 @@ module alc_core
   logic                            siso_idle;
   logic                            fetch_busy;
   logic                            fetch_idle;
-  logic                            crc_start;
+  logic                            crc_begin;
+  logic                            crc_last;
   logic                            crc_stop;
   logic                            crc_busy;
   logic                            crc_hold;
@@ -171,7 +179,8 @@ module alc_core
     .pipe_busy_i       (siso_out_valid || wb_valid_q || check_valid_q),
     .pipe_tail_i       (check_valid_q && !wb_valid_q && !siso_out_valid),
     .changed_i         (changed_q),
-    .crc_start_o       (crc_start),
+    .crc_begin_o       (crc_begin),
+    .crc_last_o        (crc_last),
     .crc_stop_o        (crc_stop),
     .crc_busy_i        (crc_busy),
     .crc_hold_i        (crc_hold),
@@ -385,10 +394,11 @@ module alc_core
   // ==========================================================================
 
   // Each half has one input RAM pair and two decision copies. Both copies
-  // take every decision write. Copy 0 serves the change count, the CRC pass
-  // and the natural drain stream, and copy 1 the interleaved drain stream.
-  // Copy 0 is one RAM of rows of RowCouples couples, written through the
-  // bit mask, so the CRC pass reads a whole row per cycle.
+  // take every decision write. Copy 0 serves the change count and the
+  // natural drain stream, and copy 1 the CRC pass and the interleaved drain
+  // stream. Both are RAMs of rows written through the bit mask. Copy 1 has
+  // rows of CrcCouples couples, so the CRC pass reads a whole row per cycle
+  // on a port that no decision write needs.
   logic       drain_rd_q;
   alc_index_t drain_nat_addr_q;
   addr_t      drain_int_addr_q;
@@ -412,8 +422,9 @@ module alc_core
   dec_bits_t      nat_rdata [NumHalves];
   dec_bits_t      int_rdata [NumHalves];
   row_bits_t      row_rdata [NumHalves];
+  crc_bits_t      crc_rdata [NumHalves];
   logic           crc_rd;
-  row_t           crc_row;
+  crc_row_t       crc_row;
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     logic loading;
@@ -435,6 +446,12 @@ module alc_core
     row_bits_t row_wmask;
     bank_t bank_sel;
     bank_t bank_sel_q;
+    logic int_re;
+    crc_row_t int_raddr;
+    crc_row_t int_waddr;
+    crc_bits_t int_wdata;
+    crc_bits_t int_wmask;
+    crc_bank_t int_bank_q;
 
     assign loading      = (half_state[half] == ALC_HALF_LOADING) && (load_ptr == 1'(half));
     assign decoding     = (half_state[half] == ALC_HALF_DECODING);
@@ -489,14 +506,10 @@ module alc_core
     assign dec_we     = decoding && wb_valid_q;
     assign crc_access = decoding && crc_rd;
     assign nat_raddr  = addr_t'(decoding ? wb_meta_q.addr : drain_nat_addr_q);
-    assign row_re     = crc_access || dec_we || drain_access;
+    assign row_re     = dec_we || drain_access;
     assign row_waddr  = row_t'(addr_t'(wb_meta_q.addr) >> BankWidth);
+    assign row_raddr  = row_t'(nat_raddr >> BankWidth);
     assign bank_sel   = bank_t'(nat_raddr);
-
-    // The CRC row is the read address whenever the decoding half has no
-    // write, which keeps the late start of the pass off the address path.
-    // The row counter rests at zero between passes.
-    assign row_raddr  = (decoding && !wb_valid_q) ? crc_row : row_t'(nat_raddr >> BankWidth);
 
     // A row holds couple 8r + b at bits 2b (A) and 2b + 1 (B), which is
     // the CRC order, and each write touches its couple's two bits only.
@@ -528,23 +541,41 @@ module alc_core
 
     assign nat_rdata[half] = {row_rdata[half][2*bank_sel_q], row_rdata[half][2*bank_sel_q+1]};
 
+    // copy 1, same layout with CrcCouples couples a row
+    assign int_re    = crc_access || drain_access;
+    assign int_raddr = decoding ? crc_row : crc_row_t'(drain_int_addr_q >> CrcBankWidth);
+    assign int_waddr = crc_row_t'(addr_t'(wb_meta_q.addr) >> CrcBankWidth);
+
+    for (genvar bank = 0; bank < CrcCouples; bank++) begin : g_crc_lane
+      assign int_wdata[2*bank+:2] = {wb_bits_q[0], wb_bits_q[1]};
+      assign int_wmask[2*bank+:2] = {2{crc_bank_t'(wb_meta_q.addr) == crc_bank_t'(bank)}};
+    end
+
     alc_ram_1r1w #(
-      .DEPTH(MAX_COUPLES),
-      .WIDTH(DecWidth)
+      .DEPTH(CrcDepth),
+      .WIDTH(2 * CrcCouples)
     ) u_int_dec_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (drain_access),
-      .raddr_i(drain_int_addr_q),
-      .rdata_o(int_rdata[half]),
+      .re_i   (int_re),
+      .raddr_i(int_raddr),
+      .rdata_o(crc_rdata[half]),
       .we_i   (dec_we),
-      .waddr_i(addr_t'(wb_meta_q.addr)),
-      .wdata_i(wb_bits_q)
+      .waddr_i(int_waddr),
+      .wdata_i(int_wdata),
+      .wmask_i(int_wmask)
     );
+
+    always_ff @(posedge clk_i) begin
+      if (drain_access) begin
+        int_bank_q <= crc_bank_t'(drain_int_addr_q);
+      end
+    end
+
+    assign int_rdata[half] = {crc_rdata[half][2*int_bank_q], crc_rdata[half][2*int_bank_q+1]};
 
     `ALC_ASSERT(a_half_one_owner, $onehot0(
                 {load_access, decoding && (fetch_sys_rd || dec_we || crc_rd), drain_access}))
-    `ALC_ASSERT(a_half_crc_alone, !(crc_access && dec_we))
     `ALC_ASSERT_IMPLY(a_half_load_owner, load_we_i && (load_ptr == 1'(half)),
                       half_state[half] == ALC_HALF_LOADING)
     `ALC_ASSERT_IMPLY(a_half_drain_owner, drain_rd_q && (drain_ptr == 1'(half)),
@@ -561,22 +592,26 @@ module alc_core
 
   alc_core_crc #(
     .MAX_COUPLES(MAX_COUPLES),
-    .ROW_COUPLES(RowCouples)
+    .ROW_COUPLES(CrcCouples)
   ) u_crc_pass (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .setup_i(hi_start && zero_apr),
-    .start_i(crc_start),
-    .stop_i (crc_stop),
-    .n_i    (dec_ctx.n_couples),
-    .cfg_i  (dec_ctx.crc),
-    .rd_o   (crc_rd),
-    .row_o  (crc_row),
-    .rdata_i(row_rdata[dec_ptr]),
-    .busy_o (crc_busy),
-    .hold_o (crc_hold),
-    .done_o (crc_done),
-    .pass_o (crc_pass)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .setup_i   (hi_start && zero_apr),
+    .begin_i   (crc_begin),
+    .last_i    (crc_last),
+    .stop_i    (crc_stop),
+    .write_i   (wb_valid_q),
+    .trail_i   (!hi_dec2),
+    .window64_i(dec_ctx.code.window64),
+    .n_i       (dec_ctx.n_couples),
+    .cfg_i     (dec_ctx.crc),
+    .rd_o      (crc_rd),
+    .row_o     (crc_row),
+    .rdata_i   (crc_rdata[dec_ptr]),
+    .busy_o    (crc_busy),
+    .hold_o    (crc_hold),
+    .done_o    (crc_done),
+    .pass_o    (crc_pass)
   );
 
   assign drain_nat_dec_o = nat_rdata[drain_ptr];
@@ -606,6 +641,12 @@ module alc_core
   `ALC_ASSERT_IMPLY(a_hold_no_output, hi_hold, !siso_out_valid)
   `ALC_ASSERT_NEXT(a_cancel_quiet, hi_cancel, !wb_valid_q)
   `ALC_ASSERT(a_row_split, (MAX_COUPLES % RowCouples) == 0)
+  `ALC_ASSERT(a_crc_row_split, (MAX_COUPLES % CrcCouples) == 0)
+  `ALC_ASSERT_IMPLY(a_crc_write_held, wb_valid_q, !crc_hold)
+  `ALC_ASSERT_IMPLY(a_crc_write_ahead, wb_valid_q,
+                    crc_row_t'(addr_t'(wb_meta_q.addr) >> CrcBankWidth) >= crc_row)
+  `ALC_ASSERT_IMPLY(a_crc_write_unread, wb_valid_q && crc_rd,
+                    crc_row_t'(addr_t'(wb_meta_q.addr) >> CrcBankWidth) != crc_row)
   `ALC_ASSERT_NEXT(a_siso_in_hold, siso_in_valid && !siso_in_ready,
                    hi_cancel || (siso_in_valid && $stable({siso_in_step, siso_in_meta})))
 

@@ -61,7 +61,8 @@ module alc_core_ctrl
   input  logic                          changed_i,
 
   // CRC pass
-  output logic crc_start_o,
+  output logic crc_begin_o,
+  output logic crc_last_o,
   output logic crc_stop_o,
   input  logic crc_busy_i,
   input  logic crc_hold_i,
@@ -144,7 +145,8 @@ module alc_core_ctrl
   logic            es_enabled;
   half_iter_t      half_iter_total;
   logic            normal_end;
-  logic            crc_start;
+  logic            crc_begin;
+  logic            crc_last;
   logic            check_needed;
   logic            crc_cancel;
   logic            check_done;
@@ -206,9 +208,9 @@ module alc_core_ctrl
   // Half-iteration loop
   // ==========================================================================
 
-  // The stable rule is known when a half-iteration ends. The CRC of its
-  // decisions is known only after a pass over the buffer, so the next
-  // half-iteration starts with its writes held and is cancelled on a pass.
+  // The stable rule is known when a half-iteration ends. The CRC pass over
+  // its decisions ends a few cycles later, so the next half-iteration starts
+  // with its writes held until the result and is cancelled on a pass.
   assign half_iter_total = {dec_ctx.iterations, 1'b0};
   assign es_enabled = (dec_ctx.es_mode != ALC_ES_OFF);
   assign stable_mode = (dec_ctx.es_mode == ALC_ES_STABLE) || (dec_ctx.es_mode == ALC_ES_EITHER);
@@ -223,17 +225,20 @@ module alc_core_ctrl
   assign crc_cancel = (engine_q == EngRun) && crc_done_i && crc_pass_i && !abort_dec;
   assign check_done = (engine_q == EngCheck) && crc_done_i && !abort_dec;
 
-  // The pass starts one cycle before the end, when the last decision has
-  // been written and only its change check is in flight. A stable stop
-  // found at the end makes the pass useless, so it is stopped.
-  assign crc_start = (engine_q == EngRun) && done_seen_q && pipe_tail_i && crc_mode && !abort_dec;
+  // The pass is armed when a half-iteration starts. It is told one cycle
+  // before the end that the last decision has been written and only its
+  // change check is in flight. A stable stop found at the end makes the pass
+  // useless, and a cancelled half-iteration needs none, so both stop it.
+  assign crc_begin = hi_start && crc_mode;
+  assign crc_last = (engine_q == EngRun) && done_seen_q && pipe_tail_i && crc_mode && !abort_dec;
 
   assign hi_end = normal_end || crc_cancel;
   assign hi_last = crc_cancel || early_stop || (half_iter_q == half_iter_total);
   assign hi_cancel_o = crc_cancel || (abort_stop && (engine_q == EngRun));
   assign hi_hold_o = crc_hold_i;
-  assign crc_start_o = crc_start;
-  assign crc_stop_o = abort_stop || (normal_end && crc_mode && early_stop);
+  assign crc_begin_o = crc_begin;
+  assign crc_last_o = crc_last;
+  assign crc_stop_o = abort_stop || crc_cancel || (normal_end && crc_mode && early_stop);
 
   always_comb begin
     engine_d    = engine_q;
@@ -480,9 +485,10 @@ module alc_core_ctrl
                     half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
   `ALC_ASSERT_IMPLY(a_siso_done_run, siso_done_i, engine_q == EngRun)
   `ALC_ASSERT_IMPLY(a_crc_done_owner, crc_done_i, (engine_q == EngRun) || (engine_q == EngCheck))
-  `ALC_ASSERT_IMPLY(a_crc_start_idle, crc_start, !crc_busy_i)
+  `ALC_ASSERT_IMPLY(a_crc_last_busy, crc_last, crc_busy_i)
   `ALC_ASSERT_IMPLY(a_crc_held_done, hi_hold_o, !siso_done_i)
-  `ALC_ASSERT_NEXT(a_crc_start_end, crc_start, normal_end || abort_dec)
+  `ALC_ASSERT_NEXT(a_crc_last_end, crc_last, normal_end || abort_dec)
+  `ALC_ASSERT_IMPLY(a_crc_begin_start, crc_begin, engine_q == EngStart)
   `ALC_ASSERT_IMPLY(a_crc_check_busy, engine_q == EngCheck, crc_busy_i)
   `ALC_ASSERT_IMPLY(a_finish_decoding, finish, half_state_q[dec_ptr_q] == ALC_HALF_DECODING)
   `ALC_ASSERT_IMPLY(a_start_engine_idle, dec_start, engine_idle_i)
@@ -505,5 +511,24 @@ module alc_core_ctrl
     (disp_ctx_i.dec_addr[3:0] == '0) && ((disp_ctx_i.reenc_mode == ALC_REENC_OFF) || (disp_ctx_i.code_addr[3:0] == '0)) && (disp_ctx_i.llr_addr[0][3:0] == '0) && ((disp_ctx_i.replicas < 3'd2) || (disp_ctx_i.llr_addr[1][3:0] == '0)) && ((disp_ctx_i.replicas < 3'd3) || (disp_ctx_i.llr_addr[2][3:0] == '0)) && ((disp_ctx_i.replicas < 3'd4) || (disp_ctx_i.llr_addr[3][3:0] == '0)))
   `ALC_ASSERT_HANDSHAKE(a_load_hold, load_valid_o, load_ready_i, load_ctx_o)
   `ALC_ASSERT_HANDSHAKE(a_drain_hold, drain_valid_o, drain_ready_i, drain_ctx_o)
+
+`ifndef SYNTHESIS
+  // A pass result and the hold belong to a half-iteration that has ended.
+  logic crc_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_due_q <= 1'b0;
+    end else if (crc_last) begin
+      crc_due_q <= 1'b1;
+    end else if (crc_done_i || crc_stop_o) begin
+      crc_due_q <= 1'b0;
+    end
+  end
+
+  `ALC_ASSERT_IMPLY(a_crc_done_due, crc_done_i, crc_due_q)
+  `ALC_ASSERT(a_crc_hold_due, hi_hold_o == (crc_due_q && !crc_done_i))
+  `ALC_ASSERT_IMPLY(a_crc_last_free, crc_last, !crc_due_q)
+`endif
 
 endmodule

@@ -41,7 +41,8 @@ module alc_fv_core_ctrl
   output logic                  load_taken_o,
   output logic            [1:0] engine_o,
   output logic                  hi_start_o,
-  output logic                  crc_start_o
+  output logic                  crc_begin_o,
+  output logic                  crc_last_o
 );
 
   // engine encoding of the design
@@ -116,7 +117,8 @@ module alc_fv_core_ctrl
     .pipe_busy_i       (pipe_busy_i),
     .pipe_tail_i       (pipe_tail_i),
     .changed_i         (changed_i),
-    .crc_start_o       (crc_start_o),
+    .crc_begin_o       (crc_begin_o),
+    .crc_last_o        (crc_last_o),
     // verilator lint_off PINCONNECTEMPTY
     .crc_stop_o        (),
     // verilator lint_on PINCONNECTEMPTY
@@ -139,18 +141,22 @@ module alc_fv_core_ctrl
   // ==========================================================================
 
   // The loader, engine and CRC pass keep the contract that the design
-  // checks on its own inputs. The iteration count is kept small.
+  // checks on its own inputs. The iteration count is kept small. Once the
+  // SISO is done, the pipe tail leaves an empty pipe in the next cycle.
   logic                          disp_stall_q;
+  logic                          tail_q;
   logic         [ALC_ITER_W-1:0] disp_iterations_q;
   alc_es_mode_e                  disp_es_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_stall_q      <= 1'b0;
+      tail_q            <= 1'b0;
       disp_iterations_q <= '0;
       disp_es_mode_q    <= ALC_ES_OFF;
     end else begin
       disp_stall_q      <= disp_valid_i && !disp_ready_o;
+      tail_q            <= pipe_tail_i && u_dut.done_seen_q && (engine_o == EngRun);
       disp_iterations_q <= disp_iterations_i;
       disp_es_mode_q    <= disp_es_mode_i;
     end
@@ -165,8 +171,11 @@ module alc_fv_core_ctrl
   `ALC_ASSUME(m_fv_load_done, load_done_i, load_taken_o)
   `ALC_ASSUME(m_fv_drain_done, drain_done_i, half_state_o[drain_ptr_o] == ALC_HALF_DRAINING)
   `ALC_ASSUME(m_fv_siso_done, siso_done_i, engine_o == EngRun && !hi_hold)
-  `ALC_ASSUME(m_fv_crc_done, crc_done_i, crc_busy_i && (engine_o == EngRun || engine_o == EngCheck))
-  `ALC_ASSUME(m_fv_crc_idle, crc_start_o, !crc_busy_i)
+  `ALC_ASSUME(m_fv_crc_done, crc_done_i,
+              crc_busy_i && u_dut.crc_due_q && (engine_o == EngRun || engine_o == EngCheck))
+  `ALC_ASSUME(m_fv_crc_hold, 1'b1, crc_hold_i == (u_dut.crc_due_q && !crc_done_i))
+  `ALC_ASSUME(m_fv_crc_last, crc_last_o, crc_busy_i)
+  `ALC_ASSUME(m_fv_pipe_tail, tail_q, !pipe_busy_i && !pipe_tail_i)
   `ALC_ASSUME(m_fv_crc_check, engine_o == EngCheck, crc_busy_i)
   `ALC_ASSUME(m_fv_start_idle, u_dut.dec_start, engine_idle_i)
 

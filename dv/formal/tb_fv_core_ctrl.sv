@@ -42,7 +42,9 @@ module tb_fv_core_ctrl;
   logic                             load_taken;
   logic            [           1:0] engine;
   logic                             hi_start;
-  logic                             crc_start;
+  logic                             crc_begin;
+  logic                             crc_last;
+  logic                             crc_armed = 1'b0;
   logic                             disp_taken_q;
   int unsigned                      drains = 0;
   int unsigned                      crc_left = 0;
@@ -82,7 +84,8 @@ module tb_fv_core_ctrl;
     .load_taken_o     (load_taken),
     .engine_o         (engine),
     .hi_start_o       (hi_start),
-    .crc_start_o      (crc_start)
+    .crc_begin_o      (crc_begin),
+    .crc_last_o       (crc_last)
   );
 
   // ==========================================================================
@@ -90,8 +93,8 @@ module tb_fv_core_ctrl;
   // ==========================================================================
 
   // The pipe drains in three steps after the SISO is done, with the tail
-  // flagged one cycle before it empties. The CRC pass runs at least two
-  // cycles, so the check state always finds it busy.
+  // flagged one cycle before it empties. The CRC pass is busy from the start
+  // of its half-iteration and ends two to five cycles after the tail.
   always @(posedge clk_i) begin
     disp_taken_q <= disp_valid && disp_ready;
     if (drain_done) begin
@@ -101,12 +104,17 @@ module tb_fv_core_ctrl;
       pipe_phase <= 2'd0;
     end else if (siso_done) begin
       pipe_phase <= 2'd1;
-    end else if (pipe_phase == 2'd1 && !crc_busy) begin
+    end else if (pipe_phase == 2'd1) begin
       pipe_phase <= 2'd2;
     end else if (pipe_phase == 2'd2) begin
       pipe_phase <= 2'd3;
     end
-    if (crc_start) begin
+    if (crc_begin) begin
+      crc_armed <= 1'b1;
+    end else if (crc_last || u_harness.u_dut.crc_stop_o) begin
+      crc_armed <= 1'b0;
+    end
+    if (crc_last) begin
       crc_left <= 2 + $urandom_range(4);
     end else if (crc_done || u_harness.u_dut.crc_stop_o) begin
       crc_left <= 0;
@@ -133,11 +141,12 @@ module tb_fv_core_ctrl;
     end
     drain_ready = ($urandom_range(1) == 0);
     drain_done  = (half_state[drain_ptr] == ALC_HALF_DRAINING) && ($urandom_range(3) == 0);
-    crc_busy    = (crc_left != 0);
-    crc_hold    = 1'b0;
+    crc_busy    = crc_armed || (crc_left != 0);
     crc_done    = (crc_left == 1) && (engine == EngRun || engine == EngCheck);
+    crc_hold    = (crc_left != 0) && !crc_done;
     crc_pass    = ($urandom_range(1) == 0);
-    siso_done   = (engine == EngRun) && (pipe_phase == 2'd0) && ($urandom_range(3) == 0);
+    siso_done   = (engine == EngRun) && (pipe_phase == 2'd0) && !crc_hold &&
+                  ($urandom_range(3) == 0);
     pipe_busy   = (pipe_phase == 2'd1) || (pipe_phase == 2'd2);
     pipe_tail   = (pipe_phase == 2'd2);
     changed     = ($urandom_range(1) == 0);
