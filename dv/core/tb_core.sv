@@ -253,8 +253,39 @@ module tb_core;
   endfunction
 
   // the same job with early stop off and with a CRC that never passes
-  core_job budget_off;
-  core_job budget_crc;
+  core_job budget_off[$];
+  core_job budget_crc[$];
+
+  function automatic void add_budget(int n, int iterations);
+    core_job off;
+    core_job crc;
+    off = crc_job($sformatf("budget_off_%0d", n), n, iterations, ALC_ES_OFF, 32);
+    off.window   = 32;
+    off.prologue = 32;
+    off.crc_fill = 1'b0;
+    add_seeded(off, 99);
+    crc = new_job($sformatf("budget_crc_%0d", n), off.n, 32, 32, iterations);
+    crc.fb_taps    = off.fb_taps;
+    crc.y_taps     = off.y_taps;
+    crc.w_taps     = off.w_taps;
+    crc.period     = off.period;
+    crc.swap_en    = off.swap_en;
+    crc.p0         = off.p0;
+    crc.q          = off.q;
+    crc.scale      = off.scale;
+    crc.circ       = off.circ;
+    crc.circ_valid = off.circ_valid;
+    crc.crc_len    = 32;
+    crc.crc_poly   = off.crc_poly;
+    crc.crc_init   = off.crc_init;
+    crc.es_mode    = ALC_ES_CRC;
+    add_seeded(crc, 99);
+    if (crc.half_iters != 2 * iterations) begin
+      env.fail($sformatf("%s: the CRC passes, the test needs all half-iterations", crc.name));
+    end
+    budget_off.push_back(off);
+    budget_crc.push_back(crc);
+  endfunction
 
   function automatic void jobs_crc();
     core_job job;
@@ -299,46 +330,40 @@ module tb_core;
     end
 
     // cycle cost of the hold, same stimulus twice
-    budget_off = crc_job("budget_off", int'(MAX_COUPLES) - 12, 3, ALC_ES_OFF, 32);
-    budget_off.window   = 32;
-    budget_off.prologue = 32;
-    budget_off.crc_fill = 1'b0;
-    add_seeded(budget_off, 99);
-    budget_crc = new_job("budget_crc", budget_off.n, 32, 32, 3);
-    budget_crc.fb_taps = budget_off.fb_taps;
-    budget_crc.y_taps  = budget_off.y_taps;
-    budget_crc.w_taps  = budget_off.w_taps;
-    budget_crc.period  = budget_off.period;
-    budget_crc.swap_en = budget_off.swap_en;
-    budget_crc.p0      = budget_off.p0;
-    budget_crc.q       = budget_off.q;
-    budget_crc.scale   = budget_off.scale;
-    budget_crc.circ    = budget_off.circ;
-    budget_crc.circ_valid = budget_off.circ_valid;
-    budget_crc.crc_len  = 32;
-    budget_crc.crc_poly = budget_off.crc_poly;
-    budget_crc.crc_init = budget_off.crc_init;
-    budget_crc.es_mode  = ALC_ES_CRC;
-    add_seeded(budget_crc, 99);
-    if (budget_crc.half_iters != 6) begin
-      env.fail("budget_crc: the CRC passes, the test needs all half-iterations");
+    if (MAX_COUPLES >= 752) begin
+      add_budget(752, 6);
     end
+    add_budget(int'(MAX_COUPLES), 3);
   endfunction
 
+  // The hold after a decoder-1 half-iteration is zero. After a decoder-2
+  // half-iteration it is at most ceil(N/16) - W cycles.
   function automatic void check_budget();
-    int rows;
-    int allowed;
-    rows    = (budget_off.n + 7) / 8;
-    allowed = (rows > budget_off.window) ? rows - budget_off.window : 0;
-    for (int h = 1; h <= 6; h++) begin
-      int extra;
-      extra = budget_crc.hi_cycles[h] - budget_off.hi_cycles[h];
-      $display("budget: N %0d W %0d half-iteration %0d, %0d cycles off, %0d with CRC, %0d allowed",
-               budget_off.n, budget_off.window, h, budget_off.hi_cycles[h],
-               budget_crc.hi_cycles[h], (h == 1) ? 0 : allowed);
-      if (extra > ((h == 1) ? 0 : allowed)) begin
-        env.fail($sformatf("budget: half-iteration %0d costs %0d cycles more", h, extra));
+    foreach (budget_off[i]) begin
+      core_job off;
+      core_job crc;
+      int      allowed;
+      int      total;
+      off     = budget_off[i];
+      crc     = budget_crc[i];
+      allowed = (off.n + 15) / 16 - off.window;
+      allowed = (allowed > 0) ? allowed : 0;
+      total   = 0;
+      for (int h = 1; h <= 2 * off.iterations; h++) begin
+        int extra;
+        int limit;
+        extra = crc.hi_cycles[h] - off.hi_cycles[h];
+        limit = (h % 2 == 1 && h > 1) ? allowed : 0;
+        total += extra;
+        $display("budget: N %0d W %0d half-iteration %0d, %0d cycles off, %0d with CRC, %0d allowed",
+                 off.n, off.window, h, off.hi_cycles[h], crc.hi_cycles[h], limit);
+        if (extra > limit) begin
+          env.fail($sformatf("budget: N %0d half-iteration %0d costs %0d cycles more", off.n, h,
+                             extra));
+        end
       end
+      $display("budget: N %0d W %0d, %0d half-iterations, %0d cycles of hold in all", off.n,
+               off.window, 2 * off.iterations, total);
     end
   endfunction
 
