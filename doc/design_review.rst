@@ -147,8 +147,8 @@ write parking. The findings are listed below.
    * - R3-2
      - CRC early stop at N = 2,036, W = 32, Lp = 32: later half-iterations take 2,303 cycles against 2,085 without early stop, so the hold costs 218 cycles against the planned N/8 - (W + D) = 198.5. The SISO stops backward issue for the whole hold instead of only the first write.
      - minor
-     - No change yet. The hold stays within ceil(N/8) - W, which test-core checks. CRC mode is outside the throughput and latency points. Listed in the known issues.
-     - make test-core, test crc (budget lines)
+     - The pass reads the second decision copy, in rows of 16 couples on a port that no decision write uses, and follows the writes of decoder 1. Only a half-iteration after decoder 2 is held, by at most ceil(N/16) - W cycles. Listed in the known issues.
+     - make test-core, test crc (budget lines at N = 752 and MAX_COUPLES)
 
 
 5. Review of later changes

@@ -63,7 +63,7 @@ Shared leaves are alc_fifo, alc_rr_arb, alc_rst_sync, alc_skid,
 alc_ram_1rw, alc_ram_1r1w and alc_crc. Every RAM of 1,024 bits or more is an
 alc_ram_1rw or alc_ram_1r1w instance. alc_ram_1r1w has a write bit mask
 (wmask_i, all ones when left open), through which alc_core writes one couple
-into a decision row of eight.
+into a decision row of 8 or 16 couples.
 
 alc_skid is a two-entry buffer for one valid/ready link. Every output,
 in_ready_o included, comes straight from a flop, and it passes one transfer
@@ -786,16 +786,71 @@ and comparisons) before its registers.
 in_ready_o follows hi_hold_i and hi_cancel_i, and out_valid_o follows
 hi_cancel_i, without a register, because a hold or cancel must stop the
 step handshakes in the cycle it is asserted. These two outputs have their
-own output delay in the constraints. hi_hold_i comes from the flops of the
-CRC pass in alc_core_crc and starts the cycle after the pass is started,
-when alc_siso has already emitted every result, so no path crosses the
-block boundary twice.
+own output delay in the constraints. hi_hold_i comes from a flop of the
+CRC pass in alc_core_crc and starts the cycle after the pass learns that the
+last decision has been written, when alc_siso has already emitted every
+result, so no path crosses the block boundary twice.
 
 With inputs and outputs never stalled, a half-iteration takes at most
 ``N + W + 24`` cycles from hi_start_o to hi_end_o of alc_core, and the first
 half-iteration of each decoder at most ``N + W + Lp + 24``. test-core
 checks this bound at ``N`` = 48, 64 and 752 with ``W`` = 32 and
 ``Lp`` = 64.
+
+6.1 Decision copies and CRC pass
+--------------------------------
+
+Each half keeps two copies of its decisions, and every decision write goes
+to both through the bit mask. The copies are listed below.
+
+.. list-table:: alc_core decision copies
+   :header-rows: 1
+
+   * - copy
+     - row
+     - read by
+   * - 0 (u_nat_dec_ram)
+     - 8 couples, 16 bits
+     - the change check of each write (the stable rule) and the natural drain stream
+   * - 1 (u_int_dec_ram)
+     - 16 couples, 32 bits
+     - the CRC pass while the half decodes, the interleaved drain stream while it drains
+
+Couple ``b`` of a row sits at bits ``2b`` (A) and ``2b + 1`` (B), which is
+the CRC order. In a CRC mode alc_core_crc runs one pass per half-iteration
+over copy 1, one row per cycle, with a 32-bit register and a table of eight
+entries built when the job starts. The change check never uses copy 1, so
+the pass and the decision writes do not share a port.
+
+The pass of half-iteration ``h`` is armed at its hi_start_o and begins when
+the pass of ``h - 1`` has ended. Decoder 1 writes its windows in ascending
+order, so a row below the last complete window is final and the pass
+follows the writes. Decoder 2 writes in interleaved order, so its pass reads
+every row after the last write. One cycle before hi_end_o of ``h`` the pass
+is told that every decision has landed, reads its remaining rows and gives
+its result at least five cycles later. Meanwhile half-iteration ``h + 1``
+starts, with hi_hold_i set from the cycle after that notice to the cycle of
+the result. On a pass, ``h + 1`` is cancelled in that cycle and has written
+nothing. After the last half-iteration the same result ends the CRC check.
+
+Because alc_siso issues its first backward step about ``W + 6`` cycles after
+hi_start_i, the hold costs alc_siso a cycle only when the pass is longer
+than that. The bound on the cycles added to half-iteration ``h + 1``,
+against the same job with early stop off, is listed below.
+
+.. list-table:: CRC hold bound
+   :header-rows: 1
+
+   * - half-iteration ``h`` checked
+     - cycles added to ``h + 1``
+   * - decoder 1 (odd ``h``)
+     - 0
+   * - decoder 2 (even ``h``)
+     - ``max(0, ceil(N/16) - W)``
+
+test-core (test crc) checks this bound on every half-iteration at ``N`` =
+752 with six iterations and at ``N`` = MAX_COUPLES with three, both with
+``W = 32`` and a CRC that never passes.
 
 7. alc_enc, alc_enc_acc and alc_out
 ===================================

@@ -220,6 +220,8 @@ Rings, doorbells and priority             random, ctrl ring0, ctrl prio,
 Ping-pong halves of every core            pingpong, every tb_core run (overlap count)
 Early stop by CRC, stability or either    core crc, core small (stable jobs),
                                           early_stop, spec_record_stop
+CRC hold within its bound at N = 752 and  core crc (budget lines)
+at the build's largest N
 Replica combining and LLR formats         tb_derm, noiseless
 Puncturing masks                          tb_derm, core large, random
 Masks that transmit nothing: LLR streams  zero_llr
@@ -2701,7 +2703,9 @@ worst hold slack, WC        +11.1 ps           +37.3 ps            0
 
 The worst setup path of both builds runs inside alc_siso, from its window
 register b1_win_q into the a-priori register apr_q of the backward
-recursion, through 29 cells.
+recursion, through 29 cells. On the present RTL make timing-slice gives
++323.5 ps after repair_design on the same path, and the worst path of the
+CRC pass in alc_core_crc has +412.0 ps.
 
 Every failing hold endpoint is an input pin of a fakeram or fakeregfile
 macro. The worst is x_row_q of alc_derm, which drives waddr_in of the
@@ -3486,12 +3490,18 @@ read, the 32 slots were never all busy and alc_jobq never held data back
 TB_PLUSARGS=+READ_HOLD`, section 2.1). Nothing in the design keeps other job
 mixes from reaching eight.
 
-16.10 CRC early-stop hold above the planned figure
---------------------------------------------------
+16.10 CRC hold after decoder-2 half-iterations
+----------------------------------------------
 
-At N = 2,036 and W = 32 the hold costs 218 cycles against the planned N/8 -
-(W + D) = 198.5, because backward issue stops for the whole hold. It stays
-within ceil(N/8) - W, which `make test-core` checks.
+Decoder 2 writes its decisions in interleaved order, so the CRC pass over
+them reads its rows only after the last write, 16 couples per cycle. When
+the pass outlasts the first backward step of the next half-iteration, that
+half-iteration is held. With W = 32 and a CRC that never passes, the hold
+adds 11 cycles to each half-iteration that follows decoder 2 at N = 752, 55
+cycles over six iterations, and 92 cycles at N = 2,048, within the bound of
+doc/units.rst section 6.1 (make test-core, test crc). Half-iterations that
+follow decoder 1 are not held. No test of make perf-top measures the latency
+in a CRC mode.
 
 16.11 Four replicas below the port rate
 ---------------------------------------
@@ -3687,9 +3697,9 @@ prologue of Lp couples (doc/decoder.rst sections 6.1 to 6.3). With W = 32,
 Lp = 64 and the bounds of doc/units.rst section 6, N + W + Lp + 24 = 2,168
 cycles for those two and N + W + 24 = 2,104 cycles for the other 30, one
 decode takes 2 x 2,168 + 30 x 2,104 = 67,456 cycles, or 126.6 µs at 533 MHz.
-In a CRC early-stop mode the CRC hold can add up to ceil(N/8) - W = 224
-cycles to each half-iteration (section 16.10), 74,624 cycles or 140.0 µs in
-all.
+In a CRC early-stop mode the CRC hold can add up to ceil(N/16) - W = 96
+cycles to each of the 15 half-iterations that follow decoder 2 (section
+16.10), 68,896 cycles or 129.3 µs in all.
 
 spec_dispatch_race met no race in the 96 dispatches of random traffic of its
 run in `make test-top` on the two-core build, nor in 1,440 more on 15 other

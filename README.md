@@ -194,8 +194,9 @@ run.
   core, and ring priority at two rings (16.8).
 - Read clients holding data back: eight or more clients holding data back at
   once can stop the others, and the 16-core runs reach at most five (16.9).
-- CRC early-stop hold above the planned figure: at N = 2,036 and W = 32 the
-  hold costs 218 cycles against the planned 198.5 (16.10).
+- CRC hold after decoder-2 half-iterations: with W = 32 the CRC pass adds 11
+  cycles to each half-iteration that follows decoder 2 at N = 752 and 92 at
+  N = 2,048 (16.10).
 - Four replicas below the port rate: with four replicas the read port carries
   0.82 beats per clock and throughput falls to 589.0 Mbit/s (16.11).
 - Coverage gaps: no coverage point on continuous assigns, no toggle coverage
