@@ -1148,8 +1148,9 @@ all-zero decisions can never pass this CRC, and the stable and either
 points take random LLRs. The port register stage adds one cycle at each
 end of this span.
 
-Every point is a test of ``make perf-top`` and is listed below. The figures
-were measured on the present RTL, and the last eight miss the target.
+Every point is a test of ``make perf-top`` and is listed below, with its
+measured latency. The worst is 11,310 cycles, at rate 6/7 with 4-bit LLRs,
+W = 64 and an unmet CRC or either stop.
 
 .. list-table:: Latency from the last LLR beat to the record
    :header-rows: 1
@@ -1174,14 +1175,21 @@ were measured on the present RTL, and the last eight miss the target.
      - 32
      - off
      - 1
-     - 10,910 cycles
+     - 10,845 cycles
    * - perf_latency_r67
      - 6/7
      - 6 bits
      - 32
      - off
      - 1
-     - 10,875 cycles
+     - 10,828 cycles
+   * - perf_latency_r67_w4
+     - 6/7
+     - 4 bits
+     - 32
+     - off
+     - 1
+     - 10,877 cycles
    * - perf_latency_w64
      - 1/3
      - 8 bits
@@ -1195,53 +1203,53 @@ were measured on the present RTL, and the last eight miss the target.
      - 64
      - off
      - 1
-     - 11,576 cycles
+     - 11,261 cycles
    * - perf_latency_4b_r67
      - 6/7
      - 4 bits
      - 64
      - off
      - 1
-     - 11,572 cycles
+     - 11,261 cycles
    * - perf_latency_crc_r67
      - 6/7
      - 4 bits
      - 32
      - CRC
      - 1
-     - 11,842 cycles
+     - 10,981 cycles
    * - perf_latency_crc_w64
      - 1/3
      - 8 bits
      - 64
      - CRC
      - 1
-     - 11,541 cycles
+     - 11,256 cycles
    * - perf_latency_worst
      - 6/7
      - 4 bits
      - 64
      - CRC
      - 1
-     - 11,906 cycles
+     - 11,310 cycles
    * - perf_latency_noreenc
      - 6/7
      - 4 bits
      - 64
      - CRC
      - 0
-     - 11,901 cycles
+     - 11,305 cycles
    * - perf_latency_stable
      - 6/7
      - 4 bits
      - 64
      - stable
      - 1
-     - 11,572 cycles
+     - 11,261 cycles
    * - perf_latency_either
      - 6/7
      - 4 bits
      - 64
      - either
      - 1
-     - 11,906 cycles
+     - 11,310 cycles

@@ -1931,7 +1931,7 @@ text unchanged.
 
 At most two rows may be waived, and each must be proved equivalent. Rows
 17, 59, 60 and 64 are waived, because each is proved equivalent, so four
-rows are waived against the limit of two (section 16.28). Row 77 was drawn
+rows are waived against the limit of two (section 16.27). Row 77 was drawn
 from the file of row 64 when row 64 was found equivalent (section 8.3).
 make mutants-equiv proves the four rows on copies under
 build/mutants/equiv and fails unless every proof passes.
@@ -2085,7 +2085,7 @@ given in the table below.
      - 181 s
 
 The table holds four waived rows, which misses the limit of two
-(section 16.28).
+(section 16.27).
 
 8.3 Results
 -----------
@@ -3426,7 +3426,8 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results below were measured on the netlist of the present RTL, with the
+The results below were measured on the netlist of the RTL before the couple
+pair load of alc_derm and the CRC pass on the second decision copy, with the
 port register stage of the top, while an alc_slice layout and CI ran on the
 same 8-core machine, so the times are above those of an idle machine. make
 gl-top ran all 92 tests of the c2 and c4 builds in the list.
@@ -3474,7 +3475,8 @@ The alc_siso block passes every check of `make pnr-siso` (0 unrouted nets, 0
 router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and
 +6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso.
 
-The alc_slice block of the present RTL, with every port registered, was laid
+The alc_slice block of the RTL before the couple pair load and the CRC pass on
+the second decision copy, with every port registered, was laid
 out by `make pnr-slice PNR_CORES=6` in 214 minutes. It routed every net with
 no router violation and has 58,547 cells and 24 macros, 1,453 cells below the
 limit of 60,000. Setup is met at both corners (+19.2 ps WC, +392.9 ps BC) and
@@ -3905,20 +3907,7 @@ changes the sources of the saved alc_siso block, which would then have to be
 laid out again, so they are changed when alc_siso is laid out again for
 another reason.
 
-16.27 Latency above the target
-------------------------------
-
-Eight latency points of ``make perf-top`` miss the 11,500-cycle target on
-the present RTL (interface specification section 11). They are the two
-with 4-bit LLRs at W = 64 and early stop off, and the six whose early stop
-is never met, the worst at 11,906 cycles (rate 6/7, 4-bit LLRs, W = 64, CRC
-mode). In the 4-bit points the first extrinsic write comes 527 to 563
-cycles after the last LLR beat, against 194 to 249 cycles in the passing
-points. The CRC and either modes add the CRC hold to every half-iteration
-(section 16.10), and the stable mode adds nothing to early stop off. The
-eight tests are listed in dv/known_failures.txt and stay in the suite.
-
-16.28 Waived mutant rows over the limit
+16.27 Waived mutant rows over the limit
 ---------------------------------------
 
 At most two mutant rows may be waived, and four are (rows 17, 59, 60 and

@@ -110,7 +110,12 @@ and the alc_siso and alc_slice blocks do not contain that logic. The top
 layout rows were measured before the ports of the top were registered. The
 half-iteration rows of `make test-core` were measured on the RTL with the
 registered step input of alc_siso, before the decode and drain views of
-alc_core_ctrl and the block ports were registered. Cell counts are from the flow's hierarchical synthesis to ASAP7
+alc_core_ctrl and the block ports were registered. The rows of `make synth`,
+`make pnr-synth`, the alc_slice layout, `make gl-reset` and `make gl-top`
+were measured before alc_derm loaded couple pairs and before the CRC pass
+moved to the second decision copy (alc_core, alc_core_ctrl, alc_core_crc,
+alc_derm, alc_derm_depuncture, alc_enc and alc_slice), so the saved
+alc_slice block does not contain these changes. Cell counts are from the flow's hierarchical synthesis to ASAP7
 cells. Timing before layout is estimated after OpenROAD's repair_design,
 with no wires and an ideal clock.
 
@@ -119,10 +124,10 @@ with no wires and an ideal clock.
 | throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` |
 | same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs, and at rate 1/3 with W = 64 | 10,910, 10,875 and 11,207 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,576 and 11,572 cycles, missed (16.27) | 11,500 cycles | `make perf-top` |
-| same with a CRC early stop never met: rate 6/7 4-bit W = 32, rate 1/3 8-bit W = 64, rate 6/7 4-bit W = 64 with REENC_MODE 1 and 0 | 11,842, 11,541, 11,906 and 11,901 cycles, missed (16.27) | 11,500 cycles | `make perf-top` |
-| same at rate 6/7, 4-bit LLRs, W = 64, with a stable and an either early stop never met | 11,572 and 11,906 cycles, missed (16.27) | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 6-bit LLRs, at rate 6/7 with 4-bit LLRs, and at rate 1/3 with W = 64 | 10,845, 10,828, 10,877 and 11,207 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,261 and 11,261 cycles | 11,500 cycles | `make perf-top` |
+| same with a CRC early stop never met: rate 6/7 4-bit W = 32, rate 1/3 8-bit W = 64, rate 6/7 4-bit W = 64 with REENC_MODE 1 and 0 | 10,981, 11,256, 11,310 and 11,305 cycles | 11,500 cycles | `make perf-top` |
+| same at rate 6/7, 4-bit LLRs, W = 64, with a stable and an either early stop never met | 11,261 and 11,310 cycles | 11,500 cycles | `make perf-top` |
 | cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 | | `make test-core` |
 | cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later | | `make test-core` |
 | accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
@@ -156,7 +161,7 @@ with no wires and an ideal clock.
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
-| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.28). Rows 17, 59, 60 and 64 proved equivalent on the present RTL in 876 s (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent on the present RTL in 876 s (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
@@ -176,7 +181,10 @@ run.
   hold but ends with one router short and 61,089 cells, above the 60,000 of a
   level, and the earlier two missed hold at BC by 1.6 ps at best. The top
   missed setup at its AXI4 and AXI4-Lite output ports by 635.2 ps at WC before
-  they were registered, and has not been laid out since (16.1).
+  they were registered, and has not been laid out since. The alc_slice
+  sources have changed since its last layout (couple pair load, CRC pass on
+  the second decision copy), so alc_slice and the top are to be laid out
+  again (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
 - Block port latencies estimated: the block levels take their far-side
@@ -237,10 +245,6 @@ run.
 - Priority test timing: tb_ctrl prio waits fixed 500-cycle steps (16.25).
 - Widths defined again in the alc_siso units: alc_siso_fwd, alc_siso_acq and
   alc_siso_bound define their window, offset and head widths locally (16.26).
-- Latency above the target: with 4-bit LLRs at W = 64 or with a CRC early stop
-  that is never met, the latency from the last LLR beat to the record is
-  11,541 to 11,906 cycles against 11,500, and the eight `make perf-top` points
-  that measure it are listed in dv/known_failures.txt (16.27).
 - Waived mutant rows over the limit: four rows (17, 59, 60 and 64) are
   waived against the limit of two, because each is proved equivalent, so no
-  test can kill it (16.28).
+  test can kill it (16.27).
