@@ -3734,8 +3734,9 @@ half-iteration is held. With W = 32 and a CRC that never passes, the hold
 adds 11 cycles to each half-iteration that follows decoder 2 at N = 752, 55
 cycles over six iterations, and 92 cycles at N = 2,048, within the bound of
 doc/units.rst section 6.1 (make test-core, test crc). Half-iterations that
-follow decoder 1 are not held. No test of make perf-top measures the latency
-in a CRC mode.
+follow decoder 1 are not held. With the hold, the latency in a CRC mode
+stays within its target, 11,310 cycles at worst (make perf-top,
+perf_latency_worst).
 
 16.11 Four replicas below the port rate
 ---------------------------------------
