@@ -136,6 +136,7 @@ with no wires and an ideal clock.
 | cells and macros, 16-core 2,048-couple build | 1,603,696 cells (90,686 per slice, 152,720 in alc_shared and the port register stage of the top), 659 macros | | `make synth` |
 | worst setup slack, 16-core build, slow corner | +174.5 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 32 levels (-3,490.9 ps as synthesized). The estimate leaves out the reset release and recovery paths, because syn/report_timing.tcl turns off the recovery and removal checks and false-paths every path that starts at the flops of alc_rst_sync | 0 | `make synth` |
 | cells and macros, two-core 512-couple layout build | 228,588 cells (90,455 and 90,171 in the slices, 47,962 in alc_shared and the port register stage of the top), 83 macros | | `make pnr-synth` |
+| cells and macros, one slice of the 512-couple layout build, flat with alc_siso | 92,684 cells (41,005 in alc_siso), 30 macros | | `make pnr-synth-slice` |
 | alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
