@@ -1462,13 +1462,15 @@ every build already compiles with two processes and a 16-core testbench
 build or elaboration takes several GB. A mutant row is allowed for every
 core and every 2 GB. The run prints the counts it chose.
 
-A run in a fresh clone of the present RTL, with an empty HOME on an
-otherwise idle 8-core machine, passed in 1,022 s and 96.1 CPU-minutes (user
-and system time, /usr/bin/time), within the aims of 1,800 s and 200
-CPU-minutes. Its targets took 20 s for lint, 247 s for test, 35 s for elab,
-210 s for formal, 92 s for coverage and 419 s for mutants, with 66 of the 68
-mutant rows killed and rows 17 and 60 waived. Row 59, one of the 66, is
-now waived (section 8.2), and make mutants no longer runs waived rows.
+A run in a fresh clone of the present RTL, with an empty HOME on an 8-core
+machine that ran a one-slice synthesis (make pnr-synth-slice) beside it for
+its first minutes, passed in 1,165 s and 105.4 CPU-minutes (user and system
+time), within the aims of 1,800 s and 200 CPU-minutes. Its targets took 24 s
+for lint, 322 s for test, 50 s for elab, 217 s for formal, 108 s for
+coverage and 440 s for mutants, with all 65 enabled mutant rows killed and
+rows 17, 59, 60 and 64 waived. The run before it, on the RTL before the
+couple pair load and the CRC pass on the second decision copy and on an
+otherwise idle machine, took 1,022 s and 96.1 CPU-minutes.
 Earlier runs beside layout and proof runs took 2,219 s to 3,052 s. A 2-core machine is estimated, not
 measured, to need about half the CPU time in wall time, near 50 minutes.
 
