@@ -30,6 +30,22 @@ apply_row() {
     close $outf;'
 }
 
+# Fresh gold and gate copies of the given RTL files, with the row applied to
+# the gate copy. Sets row to the work folder.
+prepare_row() {
+  local id=$1 mutated=$2 file
+  shift 2
+  row=$out/row$id
+  rm -rf "$row"
+  mkdir -p "$row/gold" "$row/gate"
+  for file in "$@"; do
+    cp "$root/rtl/$file" "$row/gold/"
+    cp "$root/rtl/$file" "$row/gate/"
+  done
+  apply_row "$id" "$row/gate"
+  diff "$row/gold/$mutated" "$row/gate/$mutated" || true
+}
+
 # Rows given as arguments run alone, in the order of this file.
 rows=" ${*:-17 59 60 64} "
 wanted() {
@@ -43,16 +59,8 @@ fail=0
 # ----------------------------------------------------------------------------
 
 if wanted 17; then
-  row=$out/row17
-  rm -rf "$row"
-  mkdir -p "$row/gold" "$row/gate"
-  for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_ctrl.sv alc_derm_unpack.sv alc_derm_sum.sv \
-    alc_derm_depuncture.sv alc_derm.sv alc_assert.svh; do
-    cp "$root/rtl/$file" "$row/gold/"
-    cp "$root/rtl/$file" "$row/gate/"
-  done
-  apply_row 17 "$row/gate"
-  diff "$row/gold/alc_derm_ctrl.sv" "$row/gate/alc_derm_ctrl.sv" || true
+  prepare_row 17 alc_derm_ctrl.sv alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_ctrl.sv \
+    alc_derm_unpack.sv alc_derm_sum.sv alc_derm_depuncture.sv alc_derm.sv alc_assert.svh
 
   # eqy proves every partition but the one of values_step, the term that
   # reads quot_q, whose equivalence depends on the reachable states of the
@@ -82,13 +90,7 @@ if wanted 59; then
   # reads the port nowhere else, so SBY only has to prove on the original
   # that the port equals axi_wvalid. async2sync makes every asynchronous
   # reset act on its level, as a flop does, not only at an edge.
-  row=$out/row59
-  rm -rf "$row"
-  mkdir -p "$row/gold" "$row/gate"
-  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gold/"
-  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gate/"
-  apply_row 59 "$row/gate"
-  diff "$row/gold/alc_shared.sv" "$row/gate/alc_shared.sv" || true
+  prepare_row 59 alc_shared.sv $(cd "$root/rtl" && ls *.sv *.svh)
   changed=$(diff -r "$row/gold" "$row/gate" | grep -c '^[<>]' || true)
   uses=$(grep -cP '(?<![.\w])m_axi_wvalid_o\b' "$row/gold/alc_shared.sv" || true)
 
@@ -129,13 +131,7 @@ if wanted 60; then
   # instances built without SHARE_TERMS, and alc_siso leaves that port open
   # there, so the par_o nets are left unmatched and every other partition must
   # be proved.
-  row=$out/row60
-  rm -rf "$row"
-  mkdir -p "$row/gold" "$row/gate"
-  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gold/"
-  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$row/gate/"
-  apply_row 60 "$row/gate"
-  diff "$row/gold/alc_acs.sv" "$row/gate/alc_acs.sv" || true
+  prepare_row 60 alc_acs.sv $(cd "$root/rtl" && ls *.sv *.svh)
 
   cd "$row"
   units=$(cd gold && ls alc_*.sv | grep -v -e '^alc_pkg\.sv$' -e '_macro\.sv$')
@@ -165,15 +161,7 @@ if wanted 64; then
   # only because a later pass reads its row in the cycle before the sum, so
   # the SBY miter of both copies closes them from reset. The miter needs the
   # mutated module under its own name.
-  row=$out/row64
-  rm -rf "$row"
-  mkdir -p "$row/gold" "$row/gate"
-  for file in alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_sum.sv alc_assert.svh; do
-    cp "$root/rtl/$file" "$row/gold/"
-    cp "$root/rtl/$file" "$row/gate/"
-  done
-  apply_row 64 "$row/gate"
-  diff "$row/gold/alc_derm_sum.sv" "$row/gate/alc_derm_sum.sv" || true
+  prepare_row 64 alc_derm_sum.sv alc_pkg.sv alc_fifo.sv alc_ram_1r1w.sv alc_derm_sum.sv alc_assert.svh
 
   cd "$row"
   sed 's/^module alc_derm_sum$/module alc_derm_sum_gate/' gate/alc_derm_sum.sv > alc_derm_sum_gate.sv

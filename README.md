@@ -162,7 +162,7 @@ with no wires and an ideal clock.
 | proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
-| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent in 876 s on the RTL before the couple pair load, and row 17 again on the present RTL (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent on the present RTL, in two runs of the script side by side that took about 6.5 minutes (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
 | gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
