@@ -209,8 +209,9 @@ module alc_core_ctrl
   // ==========================================================================
 
   // The stable rule is known when a half-iteration ends. The CRC pass over
-  // its decisions ends a few cycles later, so the next half-iteration starts
-  // with its writes held until the result and is cancelled on a pass.
+  // its decisions ends after the next half-iteration has started, so that
+  // one starts with its writes held until the result and is cancelled on a
+  // pass.
   assign half_iter_total = {dec_ctx.iterations, 1'b0};
   assign es_enabled = (dec_ctx.es_mode != ALC_ES_OFF);
   assign stable_mode = (dec_ctx.es_mode == ALC_ES_STABLE) || (dec_ctx.es_mode == ALC_ES_EITHER);
