@@ -2042,8 +2042,11 @@ extract_i && pass_first_i was run against the original in a bounded run of
 8 cycles outside the target, and it failed the read-data invariant at
 cycle 4.
 
-make mutants-equiv was run on the present RTL with its two eqy jobs, on a
-loaded machine (load average about 8). It passed in 876 s of wall time and
+make mutants-equiv was run with its two eqy jobs on the RTL before the
+couple pair load of alc_derm and the CRC pass on the second decision copy,
+on a loaded machine (load average about 8). All four rows were proved again
+on the present RTL, by two runs of dv/mutants/equiv/run.sh side by side
+(rows 17 and 59, rows 60 and 64), in about 6.5 minutes. It passed in 876 s of wall time and
 25.7 CPU-minutes. The largest process took 8.2 GB (/usr/bin/time), against
 1.0 GB when the target held only the other three rows, so it is the Yosys
 model of alc_shared for row 59. The rows ran one
