@@ -56,11 +56,10 @@ They are listed below.
      - 10 fF, about a receiving buffer and 50 um of wire at the flow's
        0.17 fF/um
 
-On the netlist of make pnr-synth after repair_design (make timing-layout),
-the drive and load take the worst port setup slack at WC from +849.5 to
-+841.2 ps at the inputs and from +868.6 to +836.2 ps at the outputs. The
-worst port hold slack at BC rises from +39.1 to +44.5 ps at the inputs and
-from +18.5 to +31.4 ps at the outputs.
+With this drive and load, the netlist of make pnr-synth after repair_design
+(make timing-layout, both at 8fae931) has a worst port setup slack at WC of
++841.2 ps at the inputs and +836.2 ps at the outputs, and a worst port hold
+slack at BC of +44.5 ps at the inputs and +31.4 ps at the outputs.
 
 2. Layout levels
 ================

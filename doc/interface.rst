@@ -1095,10 +1095,10 @@ The outcomes where requests meet on one resource are listed below.
 A core decodes one job at a time while its other half loads or drains. At
 N = 752, eight iterations, W = 32 and a 64-couple prologue, a job occupies
 its core for about 12,960 cycles, two first half-iterations of 866 cycles
-and fourteen later ones of 802 (make test-core). Each replica adds its own LLR
-read beats, so four 8-bit replicas at rate 1/3 need more read bandwidth than
-the 128-bit port carries, and throughput then falls in proportion to the read
-beats per job.
+and fourteen later ones of 802 (make test-core at 8fae931). Each replica
+adds its own LLR read beats, so four 8-bit replicas at rate 1/3 need more
+read bandwidth than the 128-bit port carries, and throughput then falls in
+proportion to the read beats per job.
 
 The throughput at this point was measured with 8-bit LLRs at rate 1/3, early
 stop off, a 200-cycle memory latency and 16 cores, by ``make perf-top``

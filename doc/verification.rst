@@ -1462,10 +1462,11 @@ every build already compiles with two processes and a 16-core testbench
 build or elaboration takes several GB. A mutant row is allowed for every
 core and every 2 GB. The run prints the counts it chose.
 
-A run in a fresh clone of the present RTL, with an empty HOME on an 8-core
-machine that ran a one-slice synthesis (make pnr-synth-slice) beside it for
-its first minutes, passed in 1,165 s and 105.4 CPU-minutes (user and system
-time), within the aims of 1,800 s and 200 CPU-minutes. Its targets took 24 s
+A run in a fresh clone of d17f0cb, with an empty HOME on an 8-core machine
+that ran a one-slice synthesis (make pnr-synth-slice) beside it for its
+first minutes, passed in 1,165 s and 105.4 CPU-minutes (user and system
+time), within the aims of 1,800 s and 200 CPU-minutes. The RTL of d17f0cb
+differs from the present only in a comment of alc_core_ctrl. Its targets took 24 s
 for lint, 322 s for test, 50 s for elab, 217 s for formal, 108 s for
 coverage and 440 s for mutants, with all 65 enabled mutant rows killed and
 rows 17, 59, 60 and 64 waived. The run before it, on the RTL before the
@@ -1560,7 +1561,7 @@ make mutants                1,641          603  29 killed, row 17 waived
 total                       7,931        2,586
 ====================  ===========  ===========  =====================================
 
-The present design was run from a fresh clone with an empty HOME on the
+The tree of 5ee0e03 was run from a fresh clone with an empty HOME on the
 8-core machine, with 22 GB available and nothing else running. .ci/run
 chose 4 build jobs and 8 mutant jobs and passed in 1,975 s, over the
 half-hour aim, with the times below. make test-top then ran its 64 tests
@@ -1990,7 +1991,7 @@ unit, which is built with SHARE_TERMS, and leaves the port open on the
 forward and acquisition units. eqy compares the original and the mutated
 alc_siso, with every RTL file read and the RAM wrappers kept as black
 boxes, and leaves the par_o nets unmatched. The proof passes only when eqy
-proves every other partition, 5,169 of them on the present RTL.
+proves every other partition, 5,169 of them in the run at e076077.
 
 Row 64 turns the read enable of the accumulator RAM in alc_derm_sum from
 extract_i && !pass_first_i into extract_i || !pass_first_i, so the RAM also
@@ -2042,20 +2043,21 @@ extract_i && pass_first_i was run against the original in a bounded run of
 8 cycles outside the target, and it failed the read-data invariant at
 cycle 4.
 
-make mutants-equiv was run with its two eqy jobs on the RTL before the
-couple pair load of alc_derm and the CRC pass on the second decision copy,
-on a loaded machine (load average about 8). All four rows were proved again
-on the present RTL, by two runs of dv/mutants/equiv/run.sh side by side
-(rows 17 and 59, rows 60 and 64), in about 6.5 minutes. It passed in 876 s of wall time and
-25.7 CPU-minutes. The largest process took 8.2 GB (/usr/bin/time), against
-1.0 GB when the target held only the other three rows, so it is the Yosys
-model of alc_shared for row 59. The rows ran one
-after the other, and the two SBY tasks of a row ran side by side. Most of
-the time of row 59 goes into building that model, and abc pdr then
-proves the assertion in about 2 s. The proofs and their wall times are
-given in the table below.
+make mutants-equiv passed at e076077, on the RTL before the couple pair
+load of alc_derm and the CRC pass on the second decision copy, with its two
+eqy jobs on a loaded machine (load average about 8), in 876 s of wall time
+and 25.7 CPU-minutes. The largest process took 8.2 GB (/usr/bin/time),
+against 1.0 GB when the target held only the other three rows, so it is the
+Yosys model of alc_shared for row 59. The rows ran one after the other, and
+the two SBY tasks of a row ran side by side. Most of the time of row 59
+goes into building that model, and abc pdr then proves the assertion in
+about 2 s. The proofs and their wall times are given in the table below.
+At 620b85b, whose RTL differs from the present only in a comment of
+alc_core_ctrl, all four rows were proved again by two runs of
+dv/mutants/equiv/run.sh side by side (rows 17 and 59, rows 60 and 64) in
+about 6.5 minutes, and that run kept no figures per row.
 
-.. list-table:: make mutants-equiv on the present RTL
+.. list-table:: make mutants-equiv at e076077
    :header-rows: 1
 
    * - row
@@ -2905,41 +2907,44 @@ worst slack per module (setup)                             yes
 worst hold slack per module (BC and WC)                    yes
 =========================================================  =======
 
-The results after repair_design on the netlists before the registered block
-ports are listed below. Section 16.14 gives the two-core hold and setup
-figures with the registered block ports.
-The hold target applies to the laid-out design, whose flow repairs hold,
-and is given here for reference.
+The results are listed below, from make pnr-synth-slice with make
+timing-slice and make pnr-synth with make timing-layout, all at 8fae931,
+and are taken after repair_design unless marked as synthesized. The hold
+target applies to the laid-out design, whose flow repairs hold, and is
+given here for reference.
 
 ==========================  =================  ==================  ======
 Figure                      make timing-slice  make timing-layout  Target
 ==========================  =================  ==================  ======
-worst setup slack, WC       +348.3 ps          +226.2 ps           0
+worst setup slack, WC       +344.8 ps          +292.1 ps           0
 same, as synthesized        -938.0 ps          -938.0 ps           none
-setup, paths to outputs     +576.8 ps          +806.6 ps           0
-setup, paths from inputs    +494.1 ps          +850.8 ps           0
+setup, paths to outputs     +850.5 ps          +836.2 ps           0
+setup, paths from inputs    +837.4 ps          +841.2 ps           0
 worst hold slack, BC        -12.3 ps           -12.3 ps            0
-failing hold endpoints, BC  372 of 11,427      1,614 of 28,434     none
+failing hold endpoints, BC  556 of 13,527      1,821 of 36,585     none
 worst hold slack, WC        +11.1 ps           +37.3 ps            0
 ==========================  =================  ==================  ======
 
-The worst setup path of both builds runs inside alc_siso, from its window
+The worst setup path of the slice runs inside alc_siso, from its window
 register b1_win_q into the a-priori register apr_q of the backward
-recursion, through 29 cells. On the present RTL make timing-slice gives
-+323.5 ps after repair_design on the same path, and the worst path of the
-CRC pass in alc_core_crc has +412.0 ps.
+recursion, through 29 cells. The worst setup path of the two-core build
+runs from load_ptr_o of alc_core_ctrl through alc_derm_depuncture into
+credit_o of alc_derm_sum, through 30 cells. alc_core_crc, which holds the
+CRC pass, has a worst slack of +382.8 ps in the slice and +393.1 ps in the
+two-core build.
 
 Every failing hold endpoint is an input pin of a fakeram or fakeregfile
 macro. The worst is x_row_q of alc_derm, which drives waddr_in of the
 fakeregfile_64x64 under u_acc_ram with no logic between. The macro models
 give a hold time of 50 ps at both corners, which with the 10 ps hold
-uncertainty is more than the 47.7 ps clock-to-output of the flop at BC.
+uncertainty is more than the clock-to-output of the flop at BC.
 These are real paths, not a constraint matter, and the hold repair of the
-layout flow buffers them. At BC the flop endpoints hold with at least
-+20.0 ps (slice) and +20.8 ps (layout build), and the output ports with
-+19.6 ps and +22.8 ps. The worst WC hold of the slice is an input port
-(wdog_limit_i) straight into a flop, because the 40 ps minimum input delay
-does not scale with the corner while the hold time of the flop does.
+layout flow buffers them. At BC the endpoints outside the macros hold with
+at least +20.0 ps (slice) and +20.8 ps (two-core build), and the output
+ports with +18.5 ps and +31.4 ps. The worst WC hold paths of the slice run
+from input ports (abort_ring_i and wdog_limit_i) straight into flops,
+because the 40 ps minimum input delay does not scale with the corner while
+the hold time of the flop does.
 
 12. Seed sweep
 ==============
@@ -3416,10 +3421,11 @@ the ports unchanged, but no equivalence proof has checked them.
 15. Accuracy study and gate-level runs
 ======================================
 
-The accuracy study counts at least 100 frame errors at each point. Its
-6-bit W = 32 result at rate 4/5 passes by about one standard deviation of
-the estimate. The LSBs used are 0.25 (6-bit, rate 4/5), 0.375 (6-bit, rate
-6/7), 1.0 and 1.25 (4-bit), in natural-log LLR units.
+The accuracy study counts at least 100 frame errors at each point (make
+accuracy at 8fae931). Its 6-bit W = 32 result at rate 4/5 passes by about
+one standard deviation of the estimate. The LSBs used are 0.25 (6-bit, rate
+4/5), 0.375 (6-bit, rate 6/7), 1.0 and 1.25 (4-bit), in natural-log LLR
+units.
 
 The gate-level tests run on the flat netlist of make pnr-synth, in which
 syn/gl/gl_cells.py writes every standard cell in place from its Liberty
@@ -3431,26 +3437,27 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results below were measured on the netlist of the RTL before the couple
-pair load of alc_derm and the CRC pass on the second decision copy, with the
-port register stage of the top, while an alc_slice layout and CI ran on the
-same 8-core machine, so the times are above those of an idle machine. make
-gl-top ran all 92 tests of the c2 and c4 builds in the list.
+The results are listed below with the commit of each run. The netlist and
+the reset run are of 8fae931. The gate-level tests and the times were
+measured at 7e751cc, on the RTL before the couple pair load of alc_derm and
+the CRC pass on the second decision copy, while an alc_slice layout and CI
+ran on the same 8-core machine, so the times are above those of an idle
+machine. make gl-top ran all 92 tests of the c2 and c4 builds in the list.
 
-==============================  ===========================================  ==============
-Figure                          Result                                       Measured by
-==============================  ===========================================  ==============
-netlist cells and macros        228,588 cells (90,455 and 90,171 in the      make pnr-synth
-                                slices, 47,962 in alc_shared and the port
-                                register stage), 83 macros
-control outputs from X          known in every cycle checked, 4 to 216       make gl-reset
-top-level tests                 92 of 92 pass, 1,391,680 extrinsic writes    make gl-top
-                                checked
-synthesis time                  384 s to 450 s                               make pnr-synth
-reset run time, peak memory     41 s, 2.5 GB                                 make gl-reset
-build and run time              193 s to 198 s to build, 1,960 s to 2,479 s  make gl-top
-                                to run the 92 tests, 1.9 GB
-==============================  ===========================================  ==============
+==============================  ======================================  ==============  =======
+Figure                          Result                                  Measured by     Commit
+==============================  ======================================  ==============  =======
+netlist cells and macros        236,259 cells (93,486 and 94,770 in     make pnr-synth  8fae931
+                                the slices, 48,003 in alc_shared and
+                                the port register stage), 79 macros
+control outputs from X          known in every cycle checked, 4 to 216  make gl-reset   8fae931
+top-level tests                 92 of 92 pass, 1,391,680 extrinsic      make gl-top     7e751cc
+                                writes checked
+synthesis time                  384 s to 450 s                          make pnr-synth  7e751cc
+reset run time, peak memory     41 s, 2.5 GB                            make gl-reset   7e751cc
+build and run time              193 s to 198 s to build, 1,960 s to     make gl-top     7e751cc
+                                2,479 s to run the 92 tests, 1.9 GB
+==============================  ======================================  ==============  =======
 
 The spec_codec tests take their frame lengths from the couples of the build
 and reach 512 couples on the netlist. spec_host_wdog_wide ran its long job
@@ -3461,10 +3468,6 @@ still falls short, adds a read latency on the LLR reads, which the watchdog
 counts while the job loads. A netlist built before the write hand-over of
 the AXI4-Lite buffers failed spec_host_b_held, as the RTL of that commit did
 in the same cycle.
-
-The cell counts of two runs of the same RTL differ by tens to hundreds of
-cells in some modules (90,399 and 89,895 against 90,455 and 90,171 in the
-slices), so the synthesis of the flow is not exactly repeatable here.
 
 16. Known issues
 ================
@@ -3613,11 +3616,11 @@ attempt, so the miss stands with these figures.
 ----------------------------------
 
 The 16-core netlist meets 1,876 ps with +174.5 ps after repair_design (`make
-synth`, with the port register stage of the top), but without wires or a clock tree, because only the two-core build
-is laid out. Hold at the fast corner misses by up to 12.3 ps at 6,404
-endpoints before the layout flow buffers them, as in the two-core build
-(section 16.14). The reset release and recovery paths are not timed either.
-syn/report_timing.tcl turns off the recovery and removal checks and
+synth` at 8fae931), but without wires or a clock tree, because only the
+two-core build is laid out. Hold at the fast corner misses by up to 12.3 ps
+at 5,828 endpoints before the layout flow buffers them, as in the two-core
+build (section 16.14). The reset release and recovery paths are not timed
+either. syn/report_timing.tcl turns off the recovery and removal checks and
 false-paths every path that starts at a flop of alc_rst_sync
 (u_shared/u_rst_sync), which includes the bus handshake gates of alc_shared,
 and leaves them to the layout flow, where the reset tree is built.
@@ -3656,10 +3659,10 @@ estimated wires, so the routed top may still miss there by a few ps.
 Every handshake between alc_shared and a slice crosses two two-entry skid
 buffers, one on each side, so that each port runs from a flop to a flop and
 still carries one transfer per clock. Each buffer holds two payload
-registers and their enable selects, about 885 cells at the widths of the
-record and memory ports. At 16 cores this raised the slice from 83,233 to
-90,686 cells and alc_shared from 74,696 to 148,312 cells, and the 16-core
-build from 1,406,424 to 1,599,288 cells (`make synth`).
+registers and their enable selects. At 16 cores the five buffers of a
+slice take 4,425 cells (885 each), and the 90 buffers of alc_shared and the
+port register stage of the top take 75,619 cells (840 each on average), of
+1,688,624 cells in all (`make synth` at 8fae931).
 
 16.5 Gate-level runs without timing or X
 ----------------------------------------
@@ -3671,11 +3674,12 @@ Unknown values are checked only from X through reset, by `make gl-reset`.
 16.6 Longer proofs outside CI
 -----------------------------
 
-`make formal-deep` passed on the present RTL, with every alc_jobq, jobq_port
+`make formal-deep` passed at cab872a, with every alc_jobq, jobq_port
 and alc_dma task of sections 9.1, 9.2 and 10 in 4,454 s of proof time. Its
 proofs take between 45 s and 1,778 s each, too long for CI, so CI runs the
-shorter tasks of `make formal` and the Verilator replays instead. The
-two-core port proof is not part of the target (section 16.8).
+shorter tasks of `make formal` and the Verilator replays instead. None of
+the units it proves has changed since. The two-core port proof is not part
+of the target (section 16.8).
 
 16.7 DMA proofs at reduced limits
 ---------------------------------
@@ -3737,11 +3741,11 @@ them reads its rows only after the last write, 16 couples per cycle. When
 the pass outlasts the first backward step of the next half-iteration, that
 half-iteration is held. With W = 32 and a CRC that never passes, the hold
 adds 11 cycles to each half-iteration that follows decoder 2 at N = 752, 55
-cycles over six iterations, and 92 cycles at N = 2,048, within the bound of
-doc/units.rst section 6.1 (make test-core, test crc). Half-iterations that
-follow decoder 1 are not held. With the hold, the latency in a CRC mode
-stays within its target, 11,310 cycles at worst (make perf-top,
-perf_latency_worst).
+cycles over six iterations, and 92 cycles at N = 2,048, 184 cycles over
+three iterations, within the bound of doc/units.rst section 6.1 (make
+test-core at 8fae931, test crc). Half-iterations that follow decoder 1 are
+not held. With the hold, the latency in a CRC mode stays within its target,
+11,310 cycles at worst (make perf-top at bb0e389, perf_latency_worst).
 
 16.11 Four replicas below the port rate
 ---------------------------------------
@@ -3769,13 +3773,13 @@ cycle to save cells, which costs dynamic power while no step is valid.
 16.14 Hold before layout
 ------------------------
 
-With an ideal clock and no wires, 1,633 endpoints of the two-core build miss
+With an ideal clock and no wires, 1,821 endpoints of the two-core build miss
 hold at the fast corner by up to 12.3 ps (`make timing-layout` on the
-netlist of `make pnr-synth`). The worst of them are macro input pins driven
-straight from a flop, because the macro models ask 50 ps of hold at both
-corners. The slow corner holds by at least 37.3 ps, and setup holds by 255.7
-ps after repair_design. The layout flow buffers these paths, as it did in
-the alc_siso block.
+netlist of `make pnr-synth`, both at 8fae931). Every one of them is a macro
+input pin, and the worst are driven straight from a flop, because the macro
+models ask 50 ps of hold at both corners. The slow corner holds by at least
+37.3 ps, and setup has +292.1 ps after repair_design. The layout flow
+buffers these paths, as it did in the alc_siso block.
 
 16.15 Layout memory
 -------------------

@@ -102,71 +102,58 @@ rather than the port registers that the port delays assume
 
 ## Results
 
-The figures below were measured on the RTL as committed, except in the rows
-named here. The rows of `make pnr-shared-floorplan` were measured before
-alc_shared refused completion-ring BASE and SIZE writes during a record
-write (one status bit and one refusal term in alc_csr and alc_jobq_cmpl),
-and the alc_siso and alc_slice blocks do not contain that logic. The top
-layout rows were measured before the ports of the top were registered. The
-half-iteration rows of `make test-core` were measured on the RTL with the
-registered step input of alc_siso, before the decode and drain views of
-alc_core_ctrl and the block ports were registered. The rows of `make synth`,
-`make pnr-synth`, the alc_slice layout, `make gl-reset` and `make gl-top`
-were measured before alc_derm loaded couple pairs and before the CRC pass
-moved to the second decision copy (alc_core, alc_core_ctrl, alc_core_crc,
-alc_derm, alc_derm_depuncture, alc_enc and alc_slice), so the saved
-alc_slice block does not contain these changes. Cell counts are from the flow's hierarchical synthesis to ASAP7
-cells. Timing before layout is estimated after OpenROAD's repair_design,
-with no wires and an ideal clock.
+Each row below names the make target that measured it and the commit at
+which it was run. The RTL has not changed since 8fae931, and the later
+commits change only layout settings and documents. A row run at an earlier
+commit is given only where the sources it depends on have not changed since,
+except in comments.
+Cell counts are from the flow's hierarchical synthesis to ASAP7 cells.
+Timing before layout is estimated after OpenROAD's repair_design, with no
+wires and an ideal clock.
 
-| figure | result | target | measured by |
-| --- | --- | --- | --- |
-| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` |
-| same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` |
-| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 6-bit LLRs, at rate 6/7 with 4-bit LLRs, and at rate 1/3 with W = 64 | 10,845, 10,828, 10,877 and 11,207 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,261 and 11,261 cycles | 11,500 cycles | `make perf-top` |
-| same with a CRC early stop never met: rate 6/7 4-bit W = 32, rate 1/3 8-bit W = 64, rate 6/7 4-bit W = 64 with REENC_MODE 1 and 0 | 10,981, 11,256, 11,310 and 11,305 cycles | 11,500 cycles | `make perf-top` |
-| same at rate 6/7, 4-bit LLRs, W = 64, with a stable and an either early stop never met | 11,261 and 11,310 cycles | 11,500 cycles | `make perf-top` |
-| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 | | `make test-core` |
-| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later | | `make test-core` |
-| accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` |
-| same, 4-bit, W = 32 and 64 | 0.16 and 0.15 dB, 0.11 and 0.11 dB | 0.30 dB | `make accuracy` |
-| AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification | | `make test-dma` |
-| cells and macros, 16-core 2,048-couple build | 1,603,696 cells (90,686 per slice, 152,720 in alc_shared and the port register stage of the top), 659 macros | | `make synth` |
-| worst setup slack, 16-core build, slow corner | +174.5 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 32 levels (-3,490.9 ps as synthesized). The estimate leaves out the reset release and recovery paths, because syn/report_timing.tcl turns off the recovery and removal checks and false-paths every path that starts at the flops of alc_rst_sync | 0 | `make synth` |
-| cells and macros, two-core 512-couple layout build | 228,588 cells (90,455 and 90,171 in the slices, 47,962 in alc_shared and the port register stage of the top), 83 macros | | `make pnr-synth` |
-| cells and macros, one slice of the 512-couple layout build, flat with alc_siso | 92,684 cells (41,005 in alc_siso), 30 macros | | `make pnr-synth-slice` |
-| alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level | | `make pnr-siso` |
-| alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` |
-| alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` |
-| alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB | | `make pnr-siso PNR_CORES=4` |
-| alc_slice block layout: cells, macros, utilization | 61,089 cells, 24 macros, 41.4%, missed (16.1) | at most 60,000 cells | `make pnr-slice` |
-| alc_slice block layout: unrouted nets, router DRC violations | 0 and 1, a short at the edge of the alc_siso block, missed (16.1) | 0 | `make pnr-slice` |
-| alc_slice block layout: worst setup and hold slack, WC and BC | setup +12.5 and +510.6 ps, hold +29.6 and +6.2 ps | 0 | `make pnr-slice` |
-| alc_slice block layout: time and peak memory, 6 threads | 89.8 minutes of flow steps, 22.2 GB | | `make pnr-slice PNR_CORES=6` |
-| alc_slice block layout, first run, not saved | 58,547 cells, 0 unrouted nets, 0 router DRC violations, setup +19.2 and +392.9 ps, hold +56.6 and -1.6 ps, missed at BC (16.1), 214 minutes, 21.8 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with the port latencies of an earlier tree |
-| alc_slice block layout, second run with a hold margin of 5 ps, not saved | 59,042 cells, 0 unrouted nets, 0 router DRC violations, setup +35.4 and +391.0 ps, hold +56.5 and -5.1 ps, missed at BC (16.1), 167 minutes, 22.0 GB | at most 60,000 cells, 0 | `make pnr-slice PNR_CORES=6` with HOLD_SLACK_MARGIN = 5 |
-| alc_shared block, synthesis and floorplan | 43,465 cells and 19 macros, die 170.6 by 170.6 µm at 40% | at most 60,000 cells | `make pnr-shared-floorplan` |
-| alc_shared block layout: cells, macros, utilization | 46,879 cells, 19 macros, 41.7% | at most 60,000 cells | `make pnr-shared` |
-| alc_shared block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-shared` |
-| alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` |
-| alc_shared block layout: time and peak memory, 6 threads | 112.9 minutes, 17.7 GB | | `make pnr-shared PNR_CORES=6` |
-| alc_shared block layout, first run without a hold margin, not saved | 46,320 cells, 0 unrouted nets, 0 router DRC violations, setup +309.3 and +488.6 ps, hold +53.9 and -36.6 ps, missed at BC (16.1), 135.5 minutes, 18.3 GB | at most 60,000 cells, 0 | `make pnr-shared PNR_CORES=6` before the port latencies were read from the saved models |
-| top layout before the port register stage: cells, macros, utilization | 3,096 cells, 3 blocks, 58.5% of a 655 by 549 µm die | at most 60,000 cells | `make pnr-top` |
-| top layout before the port register stage: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-top` |
-| top layout before the port register stage: worst setup and hold slack, WC and BC | setup -635.2 and -425.9 ps at the AXI4 and AXI4-Lite output ports, +127.4 ps at WC on the worst path between blocks, hold +161.8 and +193.5 ps, missed (16.1) | 0 | `make pnr-top` |
-| top layout before the port register stage: time and peak memory, 6 threads | 120.8 minutes, 16.3 GB | | `make pnr-top PNR_CORES=6` |
-| top layout, first run with the blocks placed by the macro placer, stopped | over 20,000 routing cells overflowing in global route, blocks packed against each other and the die edge (16.1) | | `make pnr-top` |
-| line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` |
-| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` |
-| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` |
-| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` |
-| mutants killed | whole table on the present RTL: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent on the present RTL, in two runs of the script side by side that took about 6.5 minutes (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` |
-| seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` |
-| gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` |
-| gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` |
-| CI run, fresh clone, empty HOME, 8-core machine with a one-slice synthesis running beside it for its first minutes | 1,165 s and 105.4 CPU-minutes (lint 24 s, test 322 s, elab 50 s, formal 217 s, coverage 108 s, mutants 440 s), all passing, 99.3% lines and 99.2% lines and branches in coverage, 65 of 65 enabled mutant rows killed (doc/verification.rst section 7) | 1,800 s, 200 CPU-minutes | `.ci/run` |
+| figure | result | target | measured by | commit |
+| --- | --- | --- | --- | --- |
+| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` | @@TBD@@ |
+| same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` | @@TBD@@ |
+| latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
+| same at rate 4/5 and 6/7, 6-bit LLRs, at rate 6/7 with 4-bit LLRs, and at rate 1/3 with W = 64 | 10,845, 10,828, 10,877 and 11,207 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
+| same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,261 and 11,261 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
+| same with a CRC early stop never met: rate 6/7 4-bit W = 32, rate 1/3 8-bit W = 64, rate 6/7 4-bit W = 64 with REENC_MODE 1 and 0 | 10,981, 11,256, 11,310 and 11,305 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
+| same at rate 6/7, 4-bit LLRs, W = 64, with a stable and an either early stop never met | 11,261 and 11,310 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
+| cycles per half-iteration, N = 752, W = 32, Lp = 64 | 866 first, 802 later, within the bound of the specification, 872 and 808 |  | `make test-core` | 8fae931 |
+| cycles per half-iteration, N = 48 and 64, W = 32, Lp = 64 | 162 and 179 first, 98 and 114 later, within the bound of the specification, 168 and 184 first, 104 and 120 later |  | `make test-core` | 8fae931 |
+| accuracy gap to float max-log-MAP at FER 1e-2, 6-bit, W = 32 and 64, rates 4/5 and 6/7 | 0.13 and 0.12 dB, 0.09 and 0.06 dB | 0.15 dB | `make accuracy` | 8fae931 |
+| same, 4-bit, W = 32 and 64 | 0.16 and 0.15 dB, 0.11 and 0.11 dB | 0.30 dB | `make accuracy` | 8fae931 |
+| AXI read rate, 200-cycle latency, one client alone and beside clients held at the hold limit | 1.0 beat per clock, the rate of the specification |  | `make test-dma` | 66f14ae |
+| cells and macros, 16-core 2,048-couple build | 1,688,624 cells (95,994 per slice, 152,720 in alc_shared and the port register stage of the top), 755 macros |  | `make synth` | 8fae931 |
+| worst setup slack, 16-core build, slow corner | +174.5 ps after repair_design, no endpoint failing, worst in alc_dma_rd from its delivery pointer through the request arbiter into the request queue, 32 levels (-3,490.9 ps as synthesized). The estimate leaves out the reset release and recovery paths, because syn/report_timing.tcl turns off the recovery and removal checks and false-paths every path that starts at the flops of alc_rst_sync | 0 | `make synth` | 8fae931 |
+| cells and macros, two-core 512-couple layout build | 236,259 cells (93,486 and 94,770 in the slices, 48,003 in alc_shared and the port register stage of the top), 79 macros |  | `make pnr-synth` | 8fae931 |
+| cells and macros, one slice of the 512-couple layout build, flat with alc_siso | 92,684 cells (41,005 in alc_siso), 30 macros |  | `make pnr-synth-slice` | 8fae931 |
+| alc_siso block layout: cells, macros, utilization | 41,047 cells, 9 macros, 35.6%, within the 60,000 cells that `make pnr-check` allows a level |  | `make pnr-siso` | 363ccd6 |
+| alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` | 363ccd6 |
+| alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` | 363ccd6 |
+| alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB |  | `make pnr-siso PNR_CORES=4` | 363ccd6 |
+| alc_slice block layout: cells, macros, utilization | @@TBD@@ | at most 60,000 cells | `make pnr-slice` | @@TBD@@ |
+| alc_slice block layout: unrouted nets, router DRC violations | @@TBD@@ | 0 | `make pnr-slice` | @@TBD@@ |
+| alc_slice block layout: worst setup and hold slack, WC and BC | @@TBD@@ | 0 | `make pnr-slice` | @@TBD@@ |
+| alc_slice block layout: time and peak memory | @@TBD@@ |  | `make pnr-slice` | @@TBD@@ |
+| alc_shared block layout: cells, macros, utilization | 46,879 cells, 19 macros, 41.7% | at most 60,000 cells | `make pnr-shared` | e4ad5ce |
+| alc_shared block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-shared` | e4ad5ce |
+| alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` | e4ad5ce |
+| alc_shared block layout: time and peak memory, 6 threads | 112.9 minutes, 17.7 GB |  | `make pnr-shared PNR_CORES=6` | e4ad5ce |
+| top layout: cells, macros, utilization | @@TBD@@ | at most 60,000 cells | `make pnr-top` | @@TBD@@ |
+| top layout: unrouted nets, router DRC violations | @@TBD@@ | 0 | `make pnr-top` | @@TBD@@ |
+| top layout: worst setup and hold slack, WC and BC | @@TBD@@ | 0 | `make pnr-top` | @@TBD@@ |
+| top layout: time and peak memory | @@TBD@@ |  | `make pnr-top` | @@TBD@@ |
+| line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` | @@TBD@@ |
+| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` | d17f0cb |
+| longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` | cab872a |
+| longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` | cab872a |
+| mutants killed | whole table in the CI run at d17f0cb: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent at 620b85b, in two runs of dv/mutants/equiv/run.sh side by side that took about 6.5 minutes (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` | d17f0cb, 620b85b |
+| seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass, on the RTL before alc_shared_disp and the completion-ring refusal (doc/verification.rst section 12) | | `make regress` | @@TBD@@ |
+| gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` | 8fae931 |
+| gate-level top-level tests, two-core netlist, Verilator | 92 of 92 pass with 1,391,680 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` | @@TBD@@ |
+| CI run, fresh clone, empty HOME, 8-core machine with a one-slice synthesis running beside it for its first minutes | 1,165 s and 105.4 CPU-minutes (lint 24 s, test 322 s, elab 50 s, formal 217 s, coverage 108 s, mutants 440 s), all passing, 99.3% lines and 99.2% lines and branches in coverage, 65 of 65 enabled mutant rows killed (doc/verification.rst section 7) | 1,800 s, 200 CPU-minutes | `.ci/run` | @@TBD@@ |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
@@ -178,14 +165,11 @@ Each line below is detailed in doc/verification.rst section 16, under the
 number given. None of them corrupts data or hangs the block in the tests
 run.
 
-- Layout misses at two levels: the third alc_slice layout meets setup and
-  hold but ends with one router short and 61,089 cells, above the 60,000 of a
-  level, and the earlier two missed hold at BC by 1.6 ps at best. The top
-  missed setup at its AXI4 and AXI4-Lite output ports by 635.2 ps at WC before
-  they were registered, and has not been laid out since. The alc_slice
-  sources have changed since its last layout (couple pair load, CRC pass on
-  the second decision copy), so alc_slice and the top are to be laid out
-  again (16.1).
+- Layout misses at two levels: the saved alc_slice block (`make pnr-slice`
+  at 8881446) was laid out before the couple pair load and the CRC pass on
+  the second decision copy, so it no longer matches its sources, and the top
+  has not been laid out since its ports were registered. The results of the
+  alc_slice and top layouts of the present RTL are @@TBD@@ (16.1).
 - 16-core timing only estimated: `make synth` times the 16-core netlist
   without wires or a clock tree (16.2).
 - Block port latencies estimated: the block levels take their far-side
@@ -196,13 +180,15 @@ run.
   read after CTS from a tree whose port registers span 400 ps at WC, and its
   port hold budgets are optimistic by up to 577 ps with no level above to
   close them (16.3).
-- Cells of the port registers: the registered block ports add about 885 cells
-  per skid buffer, 7,453 cells per slice and 70,800 in alc_shared at 16 cores
+- Cells of the port registers: at 16 cores the skid buffers of the
+  registered ports take 4,425 cells in each slice, 885 per buffer, and 75,619
+  in alc_shared and the port register stage of the top, 840 per buffer
   (16.4).
 - Gate-level runs without timing or X: `make gl-top` is a zero-delay two-state
   simulation (16.5).
-- Longer proofs outside CI: `make formal-deep` passes on the present RTL, but
-  its proofs take up to 1,778 s each and CI does not run it (16.6).
+- Longer proofs outside CI: `make formal-deep` passes at cab872a, and the
+  units it proves have not changed since, but its proofs take up to 1,778 s
+  each and CI does not run it (16.6).
 - DMA proofs at reduced limits: the alc_dma proofs run at two clients and
   reduced limits (16.7).
 - Job-queue proofs partial: exactly-once completion is proved unbounded at one
@@ -218,9 +204,9 @@ run.
   (16.12).
 - Data registers without enables: the branch and pipeline registers of alc_acs
   and alc_ext load every cycle (16.13).
-- Hold before layout: with an ideal clock and no wires, 1,633 flop-to-macro
-  paths of the two-core build miss hold at BC by up to 12.3 ps before the
-  layout flow buffers them (16.14).
+- Hold before layout: with an ideal clock and no wires, 1,821 endpoints of
+  the two-core build, all of them macro input pins, miss hold at BC by up to
+  12.3 ps before the layout flow buffers them (16.14).
 - Layout memory: the detailed route of alc_slice peaked at 21.8 GB and, at
   61,089 cells, 22.2 GB with six threads, and 23.1 GB with four before the
   port registers, so each layout level makes a 16 GB swap file (16.15).
