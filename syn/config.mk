@@ -91,8 +91,8 @@ export PDN_TCL           = $(ALC_HOME)/syn/pdn.tcl
 # route overflowed at those pins. The top's own ports all go on the north
 # edge, next to alc_shared and the port register stage.
 export CORE_UTILIZATION    =
-export DIE_AREA            = 0 0 655 549
-export CORE_AREA           = 2.052 2.160 652.95 546.75
+export DIE_AREA            = 0 0 659 549
+export CORE_AREA           = 2.052 2.160 656.95 546.75
 export MACRO_PLACEMENT_TCL = $(ALC_HOME)/syn/macro_place.tcl
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:* -exclude bottom:*
 

@@ -9,5 +9,5 @@
 # from side to side.
 
 place_macro -macro_name {g_slice\[0\].u_slice} -location {4.104 15.12}    -orientation MY
-place_macro -macro_name {g_slice\[1\].u_slice} -location {352.458 15.12}  -orientation R0
-place_macro -macro_name {u_shared}             -location {242.298 353.43} -orientation R180
+place_macro -macro_name {g_slice\[1\].u_slice} -location {354.294 15.12}  -orientation R0
+place_macro -macro_name {u_shared}             -location {244.134 355.32} -orientation R180
