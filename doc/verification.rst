@@ -177,27 +177,25 @@ that does not hold has a request refused.
 
 The four 16-core tests gave the figures below with +READ_HOLD, on the seeds
 and limits of dv/tb/tests.list (make perf-top TB_PLUSARGS=+READ_HOLD and
-make test-top-full TB_PLUSARGS=+READ_HOLD). They were measured on the RTL
-before alc_shared_disp and the completion-ring refusal, and the three
-throughput runs were recorded together.
+make test-top-full TB_PLUSARGS=+READ_HOLD, both at 8fae931).
 
-===========================  ===========  =================
-Test                         Most         Slots and reads
-                             holding      held
-===========================  ===========  =================
-perf_tput, perf_tput_rep2,   2            8 and 6
-perf_tput_rep4
-full                         5            15 and 10
-===========================  ===========  =================
+===================  ===========  =================  ============  ==============
+Test                 Most         Slots and reads    Longest hold  Cycles of the
+                     holding      held               (cycles)      test
+===================  ===========  =================  ============  ==============
+perf_tput            2            8 and 5            3             62,208
+perf_tput_rep2       2            8 and 7            3             67,712
+perf_tput_rep4       2            8 and 6            3             105,472
+full                 3            11 and 8           7             48,803
+===================  ===========  =================  ============  ==============
 
 Slots and reads are the most that the holding clients held in one cycle, of
-32 slots and 16 reads. Five clients held data back at once in 1 of the
-44,587 cycles of full, counted from the release of reset to the end of the
-test. The holding clients never held every slot or every read, and the 32
-slots were never all busy, so no request was refused for want of a slot.
-alc_jobq never held data back. The number of cycles with each count of
-holding clients and the longest hold of one client were not recorded in
-that run and have not been measured on the present RTL.
+32 slots and 16 reads, and the cycles are counted from the release of reset
+to the end of the test. Three clients held data back at once in 18 cycles
+of full. The holding clients never held every slot or every read, never
+left the others fewer than 16 slots, and the 32 slots were never all busy,
+so no request was refused for want of a slot. alc_jobq never held data
+back.
 
 The monitor sees the hold at the client ports in the cycle it happens. The
 fetch arbiter of alc_dma_rd sees rd_ready_o one cycle later, which the
@@ -3723,13 +3721,12 @@ such clients leave the others the full 16 reads (`make test-dma`, tests
 stall and hold). Eight or more at once, which only builds of more than eight
 clients allow, can still hold every reorder slot and stop the other clients
 until one of them takes a beat. The 16-core build stays well short of that
-in its top-level runs. On the RTL before alc_shared_disp and the
-completion-ring refusal, at most two slice clients held data back at once in
-perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 6
-reads, and at most five in full, for 1 of its 44,587 cycles, holding at most
-15 slots and 10 reads. The holding clients never held every slot or every
-read, the 32 slots were never all busy and alc_jobq never held data back
-(`make perf-top TB_PLUSARGS=+READ_HOLD`, `make test-top-full
+in its top-level runs. At most two slice clients held data back at once in
+perf_tput, perf_tput_rep2 and perf_tput_rep4, holding at most 8 slots and 7
+reads, and at most three in full, for 18 of its 48,803 cycles, holding at
+most 11 slots and 8 reads. The holding clients never held every slot or
+every read, the 32 slots were never all busy and alc_jobq never held data
+back (`make perf-top TB_PLUSARGS=+READ_HOLD`, `make test-top-full
 TB_PLUSARGS=+READ_HOLD`, section 2.1). Nothing in the design keeps other job
 mixes from reaching eight.
 
@@ -3752,11 +3749,9 @@ not held. With the hold, the latency in a CRC mode stays within its target,
 
 With four replicas the read port carries 0.82 beats per clock (bursts
 average 11.4 beats, 15.5 outstanding), so throughput falls to 589.0 Mbit/s
-(make perf-top, with the port register stage of the top). Clients that hold
-data back did not limit the reads in an earlier run, because they never
-left the others fewer than 16 slots (`make perf-top TB_PLUSARGS=+READ_HOLD`).
-That slot count was measured before the block ports were registered and has
-not been measured since.
+(make perf-top TB_PLUSARGS=+READ_HOLD at 8fae931). Clients that hold data
+back do not limit these reads, because they never left the others fewer
+than 16 slots in that run.
 
 16.12 Coverage gaps
 -------------------

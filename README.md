@@ -113,8 +113,8 @@ wires and an ideal clock.
 
 | figure | result | target | measured by | commit |
 | --- | --- | --- | --- | --- |
-| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` | @@TBD@@ |
-| same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` | @@TBD@@ |
+| throughput, N = 752, rate 1/3, 8 iterations, 200-cycle memory latency, 16 cores | 987.0 Mbit/s | 850 Mbit/s | `make perf-top` | 8fae931 |
+| same with two and four replicas | 988.4 and 589.0 Mbit/s | none | `make perf-top` | 8fae931 |
 | latency, N = 752, rate 1/3, 6 iterations, last LLR beat to record | 10,823 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
 | same at rate 4/5 and 6/7, 6-bit LLRs, at rate 6/7 with 4-bit LLRs, and at rate 1/3 with W = 64 | 10,845, 10,828, 10,877 and 11,207 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
 | same at rate 4/5 and 6/7, 4-bit LLRs, W = 64 | 11,261 and 11,261 cycles | 11,500 cycles | `make perf-top` | bb0e389 |
