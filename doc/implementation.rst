@@ -105,10 +105,9 @@ slack at WC or BC, or more than 60,000 cells at a level.
 Each level target makes a 16 GB swap file before its flow and removes it
 afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
 alc_slice peaked at 23.1 GB with four threads before its ports were
-registered (make pnr-slice PNR_CORES=4), and at 21.8 GB and 22.2 GB with six
-threads on the present RTL (make pnr-slice PNR_CORES=6), the second at
-61,089 cells. A swap file that cannot be
-made stops the level. The flow of every level runs PNR_CORES threads, three
+registered (make pnr-slice PNR_CORES=4), and at 22.5 GB with six threads
+on the present RTL (make pnr-slice PNR_CORES=6 at 1e6a879). A swap file
+that cannot be made stops the level. The flow of every level runs PNR_CORES threads, three
 unless set.
 
 3. Block ports
@@ -249,18 +248,29 @@ to zero on estimated wires, missed hold at BC by 36.6 ps on the extracted
 wires of signoff. With the margin, its worst BC hold is +22.8 ps
 (make pnr-shared).
 
-The alc_slice layout missed hold at BC by 1.6 ps on paths from the
-alc_core_ctrl registers into input pins of the alc_siso block, whose BC
-model asks up to 116.2 ps of hold there. A margin for every path, as in
-alc_shared, adds buffers on thousands of paths and at 5 ps made that miss
-worse (-5.1 ps). The slice therefore repairs hold against 20 ps more
-uncertainty at the alc_siso clock pin alone (ALC_SISO_HOLD_MARGIN in
-syn/alc_slice/config.mk, applied by syn/alc_slice/constraint.sdc).
-syn/signoff.tcl takes that margin off again, so signoff checks the clock's
-own 10 ps there as everywhere else. With it, the third layout meets hold at
-both corners (+29.6 ps WC, +6.2 ps BC, make pnr-slice), but ends with one
-router short at the edge of the alc_siso block and 61,089 cells, above the
-limit of a level (doc/verification.rst section 16.1).
+The paths from the alc_core_ctrl registers into the input pins of the
+alc_siso block need the most hold repair in the slice, because the BC model
+of the block asks up to 116.2 ps of hold there and the tree reaches its clock
+pin after the registers that drive it. A margin for every path, as in
+alc_shared, adds buffers on thousands of paths that do not need them. The
+slice therefore repairs hold against 20 ps more uncertainty at the alc_siso
+clock pin alone (ALC_SISO_HOLD_MARGIN in syn/alc_slice/config.mk, applied by
+syn/alc_slice/constraint.sdc). syn/signoff.tcl takes that margin off again,
+so signoff checks the clock's own 10 ps there as everywhere else.
+
+The hold repair after the clock tree of the slice is not the flow's own.
+The platform leaves the HB hold cells out of the flow with every other xp
+cell, and with BUFx2 alone that repair inserted 8,396 buffers and detailed
+placement then found no room for 14 of them beside a RAM of alc_out (make
+pnr-slice at 8fae931). The slice config turns the flow's repair off in that
+step (SKIP_CTS_REPAIR_TIMING) and runs syn/alc_slice/cts_hold.tcl instead
+(POST_CTS_TCL). It repairs setup, then hold with the four HB cells allowed,
+which the repair prefers for their delay per area (about 34 ps at BC for an
+HB4xp67 against 13 ps for a BUFx2), then the hold left on paths whose setup
+slack has no room for an HB cell with BUFx2, and places the cells. The
+tree is built with the platform's cells, and the repair after global route
+is the flow's own. The step ends at 55,734 cells against 61,051 with BUFx2
+alone.
 
 4. Clock tree of the top
 ========================

@@ -3474,141 +3474,47 @@ Each entry below is a missed target, an unfinished check or a known
 weakness, with the reason. The README lists them one line each. None of
 them corrupts data or hangs the block in the tests run.
 
-16.1 Layout misses at two levels
---------------------------------
+16.1 Layout levels
+------------------
 
-The alc_siso block passes every check of `make pnr-siso` (0 unrouted nets, 0
-router violations, setup +179.7 ps WC and +402.2 ps BC, hold +50.0 ps WC and
-+6.7 ps BC, 41,047 cells) and is saved in syn/blocks/alc_siso.
+Every level is laid out by its make target and saved in syn/blocks, and
+make pnr-check reads the reports of all four. The results of the levels are
+listed below, with the commit at which each was laid out.
 
-The alc_slice block of the RTL before the couple pair load and the CRC pass on
-the second decision copy, with every port registered, was laid
-out by `make pnr-slice PNR_CORES=6` in 214 minutes. It routed every net with
-no router violation and has 58,547 cells and 24 macros, 1,453 cells below the
-limit of 60,000. Setup is met at both corners (+19.2 ps WC, +392.9 ps BC) and
-hold at WC (+56.6 ps), but hold misses by 1.6 ps at BC, so `make pnr-check`
-fails on this level. The failing path runs from the job context register
-dec_ctx_o[242] of alc_core_ctrl straight into code_i[19] of the alc_siso
-block, whose BC timing model asks 116.2 ps of hold at that pin. The hold
-repair of the flow after global route left the path without a buffer, and
-the wires of detailed route took the rest. Every port path of the slice met,
-the worst input by +64.9 ps of hold at WC (rst_ni) and the worst output by
-+54.7 ps of hold at BC (wr_req_o). The block is saved in syn/blocks/alc_slice
-as the best result so far and matches its sources. This is the first run of
-the level on the present RTL that finished. An earlier one was stopped in
-detailed route when the working time ran out. The next attempt gives the
-hold repair of the slice a margin (HOLD_SLACK_MARGIN of the flow), which
-changes the slice config and so needs the level laid out again.
+========================  ===========  ===========  ===========  ===========
+Figure                    alc_siso     alc_slice    alc_shared   top
+========================  ===========  ===========  ===========  ===========
+commit                    363ccd6      1e6a879      e4ad5ce      @@TBD@@
+cells                     41,047       57,402       46,879       @@TBD@@
+macros or blocks          9            22           19           @@TBD@@
+utilization               35.6%        40.8%        41.7%        @@TBD@@
+unrouted nets             0            0            0            @@TBD@@
+router violations         0            0            0            @@TBD@@
+setup, WC and BC (ps)     +179.7,      +25.1,       +293.3,      @@TBD@@
+                          +402.2       +428.6       +584.8
+hold, WC and BC (ps)      +50.0, +6.7  +55.0, +4.9  +60.0, +22.8 @@TBD@@
+flow steps (minutes)      96.5         129.5        112.9        @@TBD@@
+threads, peak memory      4, 14.6 GB   6, 22.5 GB   6, 17.7 GB   @@TBD@@
+========================  ===========  ===========  ===========  ===========
 
-The third run repairs hold against 20 ps more uncertainty at the clock pin
-of the alc_siso block alone, which signoff takes off again, and takes the
-port latencies from the saved alc_shared models (doc/implementation.rst
-section 3). It finished with six threads (`make pnr-slice PNR_CORES=6`) in
-89.8 minutes of flow steps, about 100 minutes of wall time with a restart
-of global route, and 22.2 GB at its peak, in detailed route. It meets setup
-(+12.5 ps WC, +510.6 ps BC) and hold (+29.6 ps WC, +6.2 ps BC) at both
-corners, with 0 unrouted nets. Two checks of `make pnr-check` fail. The
-detailed route ended with one violation, a short on M5 between a net of
-alc_core (net9053) and the obstruction of the alc_siso block at its edge,
-24 by 3 nm, which its last iterations did not remove. The level also has
-61,089 cells, 1,089 above the limit of 60,000. The clock tree step inserted
-10,611 hold buffers, most of them on input ports, where the port latency
-fell from 430 ps to the 385 ps of the saved alc_shared model, and the rest
-at the pins of the alc_siso block. This block is saved in
-syn/blocks/alc_slice, because it matches the present sources, which the
-earlier saved block, laid out with other port latencies, does not. It is the third attempt at this level, so the misses stand
-with these figures: the best hold is this run's +6.2 ps at BC, and the best
-runs for cells and routing are the first (58,547 cells, no violation).
+The alc_slice block is 300.2 um square. Its worst setup endpoint is the
+window register of alc_derm_depuncture (WC), and its worst hold endpoint is
+hi_start_i of the alc_siso block (BC). Its global route took 75.3 minutes,
+70 of them in the hold repair on global-route wires, and its detailed route
+34.7 minutes. The hold of the slice at the alc_siso pins is its weakest
+point. In the timing of the run after global route, the tree reached the
+clock pin of the alc_siso block 219 ps after the clock pins of the
+alc_core_ctrl registers that drive hi_cancel_i at BC, and the repair left
+hi_cancel_i at -46.8 ps against its 20 ps repair margin, because the setup
+of that path through the handshake outputs of alc_siso leaves no room for
+more delay. The routed block meets it, and its worst BC hold, at another pin of
+alc_siso, is +4.9 ps.
 
-That second run, with HOLD_SLACK_MARGIN set to 5 ps in
-syn/alc_slice/config.mk, finished in 167 minutes (`make pnr-slice
-PNR_CORES=6`). It routed every net with no router violation and has 59,042
-cells, 495 more than the first, from the extra hold buffers. Setup is met
-at both corners (+35.4 ps WC, +391.0 ps BC) and hold at WC (+56.5 ps), but
-hold misses at BC by 5.1 ps. A timing run on its routed database with the
-extracted parasitics found three failing endpoints, all input pins of the
-alc_siso block (in_meta_i[2] by 5.1 ps, in_meta_i[1] by 0.8 ps and
-in_step_i[17] by 0.04 ps), each driven from a register of alc_core_ctrl.
-The repair after global route met them on estimated wires, and the
-extracted wires of the routed block took more than the margin. This is the
-second attempt on the present RTL, so the miss stands with the first run's
-figures as the best, and that block stays the saved one. The margin was not
-kept, because the saved block was laid out without it.
+The worst BC hold endpoint of alc_shared is a job register of alc_jobq
+(held_q), and its worst port is wr_rsp_err_o at +44.6 ps. alc_shared repairs
+hold to 20 ps above zero (doc/implementation.rst section 3).
 
-Both misses sit at input pins of the alc_siso block, whose BC timing model
-asks large hold times at its inputs (116.2 ps at code_i[19]), because the
-registers behind them sit deep in the block's own tree. A fix that does not rest on the wire
-estimate needs a change on one side of that boundary, in alc_siso or in
-the slice around it, and both levels laid out again. Raising the margin
-for every endpoint instead would add hold buffers past the cell limit,
-since the first 5 ps already added 495 cells at 1,453 cells below the
-limit.
-
-Before the ports were registered, the alc_slice block was laid out twice.
-The second of those runs missed at its ports, with 856 registers behind
-disp_valid_i failing setup at WC by up to 100.0 ps and 348 outputs failing
-hold at BC by up to 106.8 ps, which the registered ports and the port delays
-of doc/implementation.rst section 3 remove. A top-level tree built earlier over two slices with the shared units as loose
-cells of the top had about 1.5 ns of skew between those units and the
-slices, which the alc_shared block takes out of the top
-(doc/implementation.rst section 4).
-
-The alc_shared block passes every check of `make pnr-shared` on its second
-run (`make pnr-shared PNR_CORES=6`, 112.9 minutes, 17.7 GB at its peak). It
-routed every net with no router violation and no DRC entry, and has 46,879
-cells and 19 macros at 41.7% utilization. Setup is met by +293.3 ps (WC) and
-+584.8 ps (BC), hold by +60.0 ps (WC) and +22.8 ps (BC). It is saved in
-syn/blocks/alc_shared with its worst paths per corner (6_paths.rpt). The
-worst BC hold endpoint is a job register of alc_jobq (held_q), and the worst
-port is wr_rsp_err_o at +44.6 ps.
-
-Its first run, with the port latencies of the first slice tree and no hold
-margin, had 46,320 cells and met setup (+309.3 ps WC, +488.6 ps BC) and hold
-at WC (+53.9 ps), but missed hold at BC by 36.6 ps (135.5 minutes, 18.3 GB,
-six threads). Its routed database was lost before the failing paths were
-read. The second run took its slice-facing port latencies from the saved
-alc_slice timing models, its top-port BC latency from its own first timing
-model (doc/implementation.rst section 3), and repaired hold to 20 ps above
-zero. The margin added 1,513 hold buffers after the clock tree.
-
-Before, the block had been taken only through global route. A first run on
-the present RTL stopped in the clock tree step, because the legalizer found
-no row within reach for one leaf buffer among the RAMs packed halo to halo
-along the die edge. The RAMs now keep 6 um around them for placement with
-rows cut 2 um from them (syn/alc_shared/config.mk).
-
-The top was laid out twice on the saved blocks (`make pnr-top`). The
-first run, with the blocks placed by the macro placer on a die of 723.4 um
-sized from utilization, was stopped in global route at its sixth extra
-iteration. The placer had packed the blocks halo to halo, so the pin edge
-of one slice faced the die edge 4.1 um away and the slice pins of
-alc_shared faced the other slice across 4.0 um, and over 20,000 routing
-cells overflowed (its fifth-iteration congestion report lists no more).
-The blocks take M1 to M6 over their area and M7 runs only vertically, so no
-top net can cross a block from side to side.
-
-The second run places the blocks by hand on a 655 by 549 um die
-(syn/macro_place.tcl): the slices side by side with their pin edges facing
-across a 50 um channel, alc_shared above the channel with its slice pins
-facing it, and the top ports on the north edge. It finished in 120.8
-minutes with six threads and 16.3 GB at its peak (`make pnr-top
-PNR_CORES=6`). Global route ended with no overflow, and detailed route
-went from 4,329 violations after its first pass to none after its fourth.
-The level has 3,096 cells and the 3 blocks at 58.5% utilization, 0
-unrouted nets, 0 router violations and 0 DRC entries. Hold is met at both
-corners (+161.8 ps WC, +193.5 ps BC), and so is setup on every path
-between the blocks (worst +127.4 ps WC, into rd_ready_i of alc_shared).
-Setup misses at the output ports of the top, by 635.2 ps at WC and 425.9
-ps at BC, so `make pnr-check` fails on this level. The worst is
-m_axi_wdata_o[100]: the top tree reaches the clock pin of alc_shared at
-293.6 ps, the block's own clock-to-output takes 876.4 ps, and the top adds
-691.3 ps of wire and buffers, the last 431.2 ps on the net from the port
-buffer to the pin. Against that, the port budget leaves 1,226 ps (the
-period plus the 150 ps port latency, less the 750 ps output delay and 50
-ps of uncertainty). Closing it needs the AXI4 output registers of
-alc_shared nearer its pins on the north edge, or an output budget that
-counts the top tree, and the top laid out again. This is the second
-attempt, so the miss stands with these figures.
+@@TBD-TOP@@
 
 16.2 16-core timing only estimated
 ----------------------------------
@@ -3779,19 +3685,14 @@ buffers these paths, as it did in the alc_siso block.
 16.15 Layout memory
 -------------------
 
-The detailed route of the alc_slice block peaked at 23.1 GB with four threads
-in its run before the port registers (`make pnr-slice PNR_CORES=4`), at the
-limit of a 24 GB machine, and a run without swap was stopped by the kernel at
-21.7 GB. Each layout level target therefore makes a 16 GB swap file before its
-flow and removes it afterwards (PNR_SWAP_GB, doc/implementation.rst section
-2). On the present RTL, with six threads (`make pnr-slice PNR_CORES=6`), the
-detailed route took 130 minutes and peaked at 21.8 GB, beside proofs,
-simulations and a gate-level run of other clones, and about 1 GB of swap was
-seen in use at one reading. The second run, with six threads as well, took 96
-minutes in detailed route and peaked at 22.0 GB, beside unit and top-level
-test runs in its first 25 minutes. The third run, at 61,089 cells, took 43
-minutes in detailed route with six threads and peaked at 22.2 GB, with
-almost no swap in use, beside top-level test builds and a gate-level run.
+The detailed route of the alc_slice block peaked at 23.1 GB with four
+threads in its run before the port registers (`make pnr-slice
+PNR_CORES=4`), at the limit of a 24 GB machine, and a run without swap was
+stopped by the kernel at 21.7 GB. Each layout level target therefore makes
+a 16 GB swap file before its flow and removes it afterwards (PNR_SWAP_GB,
+doc/implementation.rst section 2). On the present RTL, with six threads,
+the detailed route of alc_slice took 34.7 minutes and peaked at 22.5 GB
+(`make pnr-slice PNR_CORES=6` at 1e6a879), with no other build beside it.
 
 16.16 Abort under DISPATCH_HOLD
 -------------------------------

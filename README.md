@@ -133,10 +133,10 @@ wires and an ideal clock.
 | alc_siso block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-siso` | 363ccd6 |
 | alc_siso block layout: worst setup and hold slack, WC and BC | setup +179.7 and +402.2 ps, hold +50.0 and +6.7 ps | 0 | `make pnr-siso` | 363ccd6 |
 | alc_siso block layout: time and peak memory, 4 threads | 97 minutes, 14.6 GB |  | `make pnr-siso PNR_CORES=4` | 363ccd6 |
-| alc_slice block layout: cells, macros, utilization | @@TBD@@ | at most 60,000 cells | `make pnr-slice` | @@TBD@@ |
-| alc_slice block layout: unrouted nets, router DRC violations | @@TBD@@ | 0 | `make pnr-slice` | @@TBD@@ |
-| alc_slice block layout: worst setup and hold slack, WC and BC | @@TBD@@ | 0 | `make pnr-slice` | @@TBD@@ |
-| alc_slice block layout: time and peak memory | @@TBD@@ |  | `make pnr-slice` | @@TBD@@ |
+| alc_slice block layout: cells, macros, utilization | 57,402 cells, 22 macros, 40.8% | at most 60,000 cells | `make pnr-slice` | 1e6a879 |
+| alc_slice block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-slice` | 1e6a879 |
+| alc_slice block layout: worst setup and hold slack, WC and BC | setup +25.1 and +428.6 ps, hold +55.0 and +4.9 ps | 0 | `make pnr-slice` | 1e6a879 |
+| alc_slice block layout: time and peak memory, 6 threads | 129.5 minutes of flow steps, 22.5 GB |  | `make pnr-slice PNR_CORES=6` | 1e6a879 |
 | alc_shared block layout: cells, macros, utilization | 46,879 cells, 19 macros, 41.7% | at most 60,000 cells | `make pnr-shared` | e4ad5ce |
 | alc_shared block layout: unrouted nets, router DRC violations | 0 and 0 | 0 | `make pnr-shared` | e4ad5ce |
 | alc_shared block layout: worst setup and hold slack, WC and BC | setup +293.3 and +584.8 ps, hold +60.0 and +22.8 ps | 0 | `make pnr-shared` | e4ad5ce |
@@ -194,7 +194,7 @@ run.
 - Job-queue proofs partial: exactly-once completion is proved unbounded at one
   core, and ring priority at two rings (16.8).
 - Read clients holding data back: eight or more clients holding data back at
-  once can stop the others, and the 16-core runs reach at most five (16.9).
+  once can stop the others, and the 16-core runs reach at most three (16.9).
 - CRC hold after decoder-2 half-iterations: with W = 32 the CRC pass adds 11
   cycles to each half-iteration that follows decoder 2 at N = 752 and 92 at
   N = 2,048 (16.10).
@@ -207,9 +207,9 @@ run.
 - Hold before layout: with an ideal clock and no wires, 1,821 endpoints of
   the two-core build, all of them macro input pins, miss hold at BC by up to
   12.3 ps before the layout flow buffers them (16.14).
-- Layout memory: the detailed route of alc_slice peaked at 21.8 GB and, at
-  61,089 cells, 22.2 GB with six threads, and 23.1 GB with four before the
-  port registers, so each layout level makes a 16 GB swap file (16.15).
+- Layout memory: the detailed route of alc_slice peaked at 22.5 GB with six
+  threads, and at 23.1 GB with four before the port registers, so each
+  layout level makes a 16 GB swap file (16.15).
 - Abort under DISPATCH_HOLD: an abort behind a job held by DISPATCH_HOLD
   completes only after the hold is cleared (16.16).
 - Register timing seen only through reads: RING_HALT and the completion PROD
