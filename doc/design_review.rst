@@ -319,5 +319,5 @@ listed below.
    * - PR-4
      - The slice reached 58,547 cells at global route against the 60,000-cell limit before detailed route and hold repair, with about 885 cells in each slice-side port buffer.
      - minor
-     - No smaller port design was built. A finish above the limit is reported as a miss of the layout.
-     - make pnr-slice: 58,547 cells after detailed route
+     - No smaller port design was built. The hold repair after the clock tree of the slice takes the HB hold cells of the library before BUFx2 (syn/alc_slice/cts_hold.tcl), which keeps the level under the limit.
+     - make pnr-slice at 1e6a879: 57,402 cells after detailed route
