@@ -3127,7 +3127,12 @@ seeds 1001 to 1100, fourth,     1,911 s    regress: 2900 runs, 2900 passed, 0 fa
 REGRESS_JOBS=2
 seeds 1001 to 1100, fifth,      3,204 s    regress: 3000 runs, 3000 passed, 0 failed
 REGRESS_JOBS=2
+seeds 1001 to 1100, at          1,545 s    regress: 3000 runs, 3000 passed, 0 failed
+8fae931, REGRESS_JOBS=2
 ==============================  =========  ============================================
+
+The last sweep is of the present RTL and ran beside the first steps of a
+top layout and a gate-level run.
 
 The first two sweeps ran on that RTL. The third ran with make regress
 REGRESS_JOBS=3 on the RTL that adds the abort fixes of alc_core_ctrl, the
@@ -3435,12 +3440,10 @@ the smoke test checks only the rejection. make gl-reset starts the same
 netlist from X in Icarus, holds reset for 16 cycles and checks every
 control output from cycle 4 to the end of the run at cycle 216.
 
-The results are listed below with the commit of each run. The netlist and
-the reset run are of 8fae931. The gate-level tests and the times were
-measured at 7e751cc, on the RTL before the couple pair load of alc_derm and
-the CRC pass on the second decision copy, while an alc_slice layout and CI
-ran on the same 8-core machine, so the times are above those of an idle
-machine. make gl-top ran all 92 tests of the c2 and c4 builds in the list.
+The results are listed below with the commit of each run. make gl-top ran
+all 95 tests of the c2 and c4 builds in the list, beside a top layout and a
+seed sweep on the same 8-core machine, so its times are above those of an
+idle machine.
 
 ==============================  ======================================  ==============  =======
 Figure                          Result                                  Measured by     Commit
@@ -3449,12 +3452,11 @@ netlist cells and macros        236,259 cells (93,486 and 94,770 in     make pnr
                                 the slices, 48,003 in alc_shared and
                                 the port register stage), 79 macros
 control outputs from X          known in every cycle checked, 4 to 216  make gl-reset   8fae931
-top-level tests                 92 of 92 pass, 1,391,680 extrinsic      make gl-top     7e751cc
+top-level tests                 95 of 95 pass, 1,478,343 extrinsic      make gl-top     8fae931
                                 writes checked
-synthesis time                  384 s to 450 s                          make pnr-synth  7e751cc
-reset run time, peak memory     41 s, 2.5 GB                            make gl-reset   7e751cc
-build and run time              193 s to 198 s to build, 1,960 s to     make gl-top     7e751cc
-                                2,479 s to run the 92 tests, 1.9 GB
+synthesis time                  440 s                                   make pnr-synth  8fae931
+build and run time              192 s to build, 1,525 s to run the 95   make gl-top     8fae931
+                                tests
 ==============================  ======================================  ==============  =======
 
 The spec_codec tests take their frame lengths from the couples of the build
