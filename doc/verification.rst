@@ -1429,16 +1429,15 @@ Exclusions are listed in dv/coverage/exclude.tsv, each with its reason.
 They are limited to recovery arms of state registers that only ever take
 enumerated values.
 
-The results of make coverage on the merged data are given below. They were
-measured with the derm and core groups sampled by call, on the RTL before
-the port register stage of alc_top, and have not been measured since.
+The results of make coverage on the merged data are given below, from the
+CI run of e4c0507 (section 7).
 
 =============================  =====================
 Measure                        Result
 =============================  =====================
-Source lines                   3,248 of 3,270, 99.3 %
-Branch points                  1,010 of 1,022, 98.8 %
-Lines and branches             4,258 of 4,292, 99.2 %
+Source lines                   3,342 of 3,364, 99.3 %
+Branch points                  1,040 of 1,052, 98.9 %
+Lines and branches             4,382 of 4,416, 99.2 %
 Cover points                   25 of 25 hit
 Cover group bins               78 of 78 hit
 =============================  =====================
@@ -1460,16 +1459,15 @@ every build already compiles with two processes and a 16-core testbench
 build or elaboration takes several GB. A mutant row is allowed for every
 core and every 2 GB. The run prints the counts it chose.
 
-A run in a fresh clone of d17f0cb, with an empty HOME on an 8-core machine
-that ran a one-slice synthesis (make pnr-synth-slice) beside it for its
-first minutes, passed in 1,165 s and 105.4 CPU-minutes (user and system
-time), within the aims of 1,800 s and 200 CPU-minutes. The RTL of d17f0cb
-differs from the present only in a comment of alc_core_ctrl. Its targets took 24 s
-for lint, 322 s for test, 50 s for elab, 217 s for formal, 108 s for
-coverage and 440 s for mutants, with all 65 enabled mutant rows killed and
-rows 17, 59, 60 and 64 waived. The run before it, on the RTL before the
-couple pair load and the CRC pass on the second decision copy and on an
-otherwise idle machine, took 1,022 s and 96.1 CPU-minutes.
+A run in a fresh clone of e4c0507, with an empty HOME on an 8-core machine
+that ran the first steps of a top layout beside it, passed in 1,112 s and
+96.3 CPU-minutes (user and system time), within the aims of 1,800 s and 200
+CPU-minutes. Its targets took 24 s for lint, 310 s for test, 45 s for elab,
+219 s for formal, 98 s for coverage and 416 s for mutants, with all 65
+enabled mutant rows killed and rows 17, 59, 60 and 64 waived. The coverage
+run reported that one exclusion of alc_derm matched no line, because the
+state register it named had moved to alc_derm_ctrl, and that line was
+removed from dv/coverage/exclude.tsv after the run.
 Earlier runs beside layout and proof runs took 2,219 s to 3,052 s. A 2-core machine is estimated, not
 measured, to need about half the CPU time in wall time, near 50 minutes.
 

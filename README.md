@@ -145,15 +145,15 @@ wires and an ideal clock.
 | top layout: unrouted nets, router DRC violations | @@TBD@@ | 0 | `make pnr-top` | @@TBD@@ |
 | top layout: worst setup and hold slack, WC and BC | @@TBD@@ | 0 | `make pnr-top` | @@TBD@@ |
 | top layout: time and peak memory | @@TBD@@ |  | `make pnr-top` | @@TBD@@ |
-| line and branch coverage, merged unit and top-level tests | 99.4% lines (3,250 of 3,270), 99.0% branches (1,012 of 1,022), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` | @@TBD@@ |
-| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` | d17f0cb |
+| line and branch coverage, merged unit and top-level tests | 99.3% lines (3,342 of 3,364), 98.9% branches (1,040 of 1,052), 25 of 25 cover points (78 of 78 cover group bins) | 90% | `make coverage` | e4c0507 |
+| proofs in CI: FIFO, skid buffer, arbiter, core half ownership, alc_dma delivery and limits (write path unbounded, read path bounded), alc_jobq exactly-once at one ring at its own ports and across the registered slice ports, ring priority, job bound, alc_csr event timing | all pass, doc/verification.rst sections 9, 10 and 14 | | `make formal` | e4c0507 |
 | longer proofs: alc_jobq exactly-once across the slice ports at two rings, job bound of 112 cycles across them | proved in 1,778 s and 633 s beside a layout run (doc/verification.rst section 9.2) | | `make formal-deep` | cab872a |
 | longer proofs: alc_dma read path unbounded, alc_jobq exactly-once at two rings at its own ports, completion-ring and priority covers | proved in 575 s and 481 s, proved in 579 s, covers reached in 45 s and 363 s, beside a layout run (doc/verification.rst sections 9.1 and 10) | | `make formal-deep` | cab872a |
-| mutants killed | whole table in the CI run at d17f0cb: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent at 620b85b, in two runs of dv/mutants/equiv/run.sh side by side that took about 6.5 minutes (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` | d17f0cb, 620b85b |
+| mutants killed | whole table in the CI run at e4c0507: all 65 enabled rows killed, and rows 17, 59, 60 and 64 waived as equivalent, four against the limit of two, missed (16.27). Rows 17, 59, 60 and 64 proved equivalent at 620b85b, in two runs of dv/mutants/equiv/run.sh side by side that took about 6.5 minutes (doc/verification.rst section 8.2) | at least 30, at most two waived | `make mutants`, `make mutants-equiv` | e4c0507, 620b85b |
 | seed sweep, seeds 1001 to 1100 of 30 randomized top-level and unit tests | 3,000 of 3,000 runs pass in 25.7 minutes with two runs at once (doc/verification.rst section 12) | | `make regress REGRESS_JOBS=2` | 8fae931 |
 | gate-level reset from X, two-core netlist, Icarus | every control output known in every cycle checked, from cycle 4 of the 16 reset cycles to cycle 216 | | `make gl-reset` | 8fae931 |
 | gate-level top-level tests, two-core netlist, Verilator | 95 of 95 pass with 1,478,343 extrinsic writes checked (doc/verification.rst section 15) | | `make gl-top` | 8fae931 |
-| CI run, fresh clone, empty HOME, 8-core machine with a one-slice synthesis running beside it for its first minutes | 1,165 s and 105.4 CPU-minutes (lint 24 s, test 322 s, elab 50 s, formal 217 s, coverage 108 s, mutants 440 s), all passing, 99.3% lines and 99.2% lines and branches in coverage, 65 of 65 enabled mutant rows killed (doc/verification.rst section 7) | 1,800 s, 200 CPU-minutes | `.ci/run` | @@TBD@@ |
+| CI run, fresh clone, empty HOME, 8-core machine with a top layout running beside it | 1,112 s and 96.3 CPU-minutes (lint 24 s, test 310 s, elab 45 s, formal 219 s, coverage 98 s, mutants 416 s), all passing, 99.3% lines and 99.2% lines and branches in coverage, 65 of 65 enabled mutant rows killed (doc/verification.rst section 7) | 1,800 s, 200 CPU-minutes | `.ci/run` | e4c0507 |
 
 doc/verification.rst gives the conditions of each figure, the accuracy
 study's LSBs and error counts, and the times of each CI target.
