@@ -119,16 +119,13 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # Clock tree latency of the level (ps) for its port delays in
 # constraint.sdc: the latest (WC) and earliest (BC) latency of the registers
 # behind the ports, which are the alc_skid stages and the irq_o flop of the
-# top itself. The routed top of make pnr-top at 4dcb46d, read in OpenSTA,
-# put those registers between 463.9 and 796.9 ps at WC and between 289.0
-# and 528.7 ps at BC. IN is the WC figure rounded up and OUT the BC figure
-# rounded down. That run still timed the ports from 1,000 and 420 ps.
-export ALC_PORT_LATENCY_IN  = 800
-export ALC_PORT_LATENCY_OUT = 285
-
-# The hold repair works on estimated wires, and the routed top of that run
-# missed hold at BC by up to 15.5 ps inside the port register stage and at
-# the AXI4 read inputs of alc_shared, so the top repairs hold to 20 ps above
-# zero, as alc_shared does.
-export HOLD_SLACK_MARGIN = 20
+# top itself. The flow's cts target on this config and the saved blocks,
+# read in OpenSTA after CTS, put those registers between 593.8 and 995.3 ps
+# at WC and between 423.4 and 737.1 ps at BC. IN is the WC figure rounded
+# up and OUT the BC figure rounded down. The routed tree of each layout
+# spreads these registers differently, by 333 to 476 ps at WC, so no
+# figure holds for every run. Taken from one routed top (800 and 285 ps,
+# with a hold repair margin of 20 ps), they gave a worse layout than these.
+export ALC_PORT_LATENCY_IN  = 1000
+export ALC_PORT_LATENCY_OUT = 420
 endif
