@@ -211,6 +211,20 @@ buffers above sit on that path and take 355.6 ps of it. With 1,000 ps the
 inputs hold by at least 600.0 ps with those buffers in place, so a flow
 timed from 1,000 ps from the start has no hold to repair there.
 
+The routed tops spread these registers differently again. In the layout of
+make pnr-top at 4dcb46d the port registers sit between 463.9 and 796.9 ps
+at WC and between 289.0 and 528.7 ps at BC, the clock pin of alc_shared at
+552.8 ps (WC) and 376.1 ps (BC), and those of the slices between 500.5 and
+601.9 ps (WC) and between 340.8 and 424.1 ps (BC). A second layout, with
+the port latencies taken from that tree (800 and 285 ps) and a hold repair
+margin of 20 ps (make pnr-top at e4c0507), placed the port registers
+between 428.9 and 905.2 ps at WC and between 269.2 and 614.3 ps at BC. The
+spread inside one alc_skid stage reached 264 ps at BC (u_axi_aw), which no
+port budget covers and which the hold repair could only partly buffer
+(doc/verification.rst section 16.1). These figures were read in OpenSTA
+from the routed database of each run. syn/config.mk keeps the latencies of
+the CTS run, with which the first of the two layouts came closer.
+
 Inputs count from the WC latency of the far registers and outputs from the
 BC one, so the port hold budgets of every block level are optimistic by the
 WC-to-BC spread of the far tree (for the latest alc_shared register, 381.5
@@ -279,8 +293,8 @@ The registers of the top are its port register stage, so its tree reaches
 those and the clock pins of the three blocks. The port delays of both
 blocks assume that the registers on the two sides of a port see the same
 pin arrival and sit at similar latencies inside their blocks. The tree
-built through CTS on the saved blocks does not yet meet that, as section 3
-gives.
+built through CTS on the saved blocks does not meet that, and neither do
+the routed trees of the top, as section 3 gives.
 
 alc_shared was made a block for this reason. A tree built over the two
 slices with the shared units as loose cells of the top came out with about
