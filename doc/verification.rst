@@ -3853,3 +3853,14 @@ At most two mutant rows may be waived, and four are (rows 17, 59, 60 and
 64), so the limit is missed. Each of them is proved equivalent by make
 mutants-equiv (section 8.2), so no test can kill it, and a row leaves the
 table only when it no longer builds or its line is gone.
+
+16.28 Decoder-1 CRC reads rely on the window order
+--------------------------------------------------
+
+The CRC pass of alc_core_crc reads a row of decoder-1 decisions as soon as
+the write count has passed the window that holds it, which is right only
+because alc_siso completes the windows of decoder 1 in ascending order.
+None of the assertions of alc_core, alc_core_crc, alc_core_ctrl or alc_siso
+checks that order, and no proof covers it. The tests compare every CRC
+result with the C model (make test-core, test crc, and the CRC tests of make
+test-top).

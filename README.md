@@ -236,3 +236,7 @@ run.
 - Waived mutant rows over the limit: four rows (17, 59, 60 and 64) are
   waived against the limit of two, because each is proved equivalent, so no
   test can kill it (16.27).
+- Decoder-1 CRC reads rely on the window order: the CRC pass reads decoder-1
+  rows as their windows complete, which holds because alc_siso completes
+  them in ascending order, and no assertion or proof checks that order
+  (16.28).
