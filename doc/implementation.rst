@@ -107,8 +107,8 @@ afterwards (PNR_SWAP_GB, 0 runs without one), because the detailed route of
 alc_slice peaked at 23.1 GB with four threads before its ports were
 registered (make pnr-slice PNR_CORES=4), and at 22.5 GB with six threads
 on the present RTL (make pnr-slice PNR_CORES=6 at 1e6a879). A swap file
-that cannot be made stops the level. The flow of every level runs PNR_CORES threads, three
-unless set.
+that cannot be made stops the level. The flow of every level runs PNR_CORES
+threads, three unless set.
 
 3. Block ports
 ==============

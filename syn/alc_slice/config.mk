@@ -95,13 +95,10 @@ export SDC_FILE             = $(ALC_HOME)/syn/alc_slice/constraint.sdc
 export ALC_COMMON_SDC       = $(ALC_HOME)/syn/constraint.sdc
 export ALC_SISO_HOLD_MARGIN = 20
 
-# The platform leaves the HB hold cells out with every other xp cell. With
-# BUFx2 alone, the hold repair after the clock tree put 8,396 buffers on the
-# alc_siso pins and the RAM inputs, and detailed placement found no room
-# for 14 of them beside an alc_out RAM. The clock tree step therefore skips
-# its own repair and runs cts_hold.tcl, which repairs hold with the HB cells
-# (34 ps at BC for an HB4xp67 against 13 ps for a BUFx2) and only then with
-# BUFx2. The tree itself is built with the platform's cells.
+# The clock tree step runs cts_hold.tcl in place of its own repair, which
+# repairs hold with the HB cells first and BUFx2 after. With BUFx2 alone the
+# hold buffers filled the rows beside an alc_out RAM and detailed placement
+# failed.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(ALC_HOME)/syn/alc_slice/cts_hold.tcl
 endif
